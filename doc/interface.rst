@@ -1,0 +1,620 @@
+Bursa-CR interface specification
+================================
+
+Bursa-CR recovers the carrier of each upstream burst of a dual-polarization
+QPSK receiver. It takes one beat of X and Y symbols in every cycle, estimates
+the frequency offset of each burst from its first N symbols, derotates the
+whole burst, removes the carrier phase of each polarization, resolves the
+quadrant from a sync word and sends the burst out with a per-burst record.
+The block has one clock and one synchronous active-low reset.
+
+Figures below are given for the production build (LANES = 64, N_MAX = 1024,
+M_MAX = 16). Widths that depend on the build parameters are named after the
+``bcr_pkg`` parameter that sets them.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``i_clk``
+     - in
+     - 1
+     - clock, 480 MHz
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``i_s_tvalid``
+     - in
+     - 1
+     - input beat valid (there is no ``tready``)
+   * - ``i_s_tdata``
+     - in
+     - BEAT_W (2,560)
+     - X and Y symbols
+   * - ``i_s_tuser``
+     - in
+     - TUSER_IN_W (16)
+     - burst start, source ID, valid-lane count
+   * - ``i_s_tlast``
+     - in
+     - 1
+     - last beat of the burst
+   * - ``o_m_tvalid``
+     - out
+     - 1
+     - output beat valid
+   * - ``i_m_tready``
+     - in
+     - 1
+     - output beat accepted
+   * - ``o_m_tdata``
+     - out
+     - BEAT_W (2,560)
+     - corrected X and Y symbols
+   * - ``o_m_tuser``
+     - out
+     - TUSER_OUT_W (128)
+     - per-beat tag and, on ``tlast``, the burst record
+   * - ``o_m_tlast``
+     - out
+     - 1
+     - last beat of the burst
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``i_paddr``
+     - in
+     - 12
+     - APB4 byte address
+   * - ``i_pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``i_pstrb``
+     - in
+     - 4
+     - APB4 write strobes
+   * - ``i_pprot``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``o_pready``, ``o_pslverr``
+     - out
+     - 1 each
+     - APB4 response
+   * - ``o_prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``o_irq``
+     - out
+     - 1
+     - level interrupt
+
+Symbols and beats
+-----------------
+
+A symbol is a complex number with 10-bit two's complement I and Q. Lane 0 of a
+beat is first in time. Lane ``l`` of X occupies ``tdata[20l+19:20l]`` and lane
+``l`` of Y occupies ``tdata[20*LANES+20l+19:20*LANES+20l]``. Within a symbol, I
+is in the lower 10 bits and Q in the upper 10 bits. The output uses the same
+layout.
+
+The constellation is (+-1 +-j)/sqrt(2). Every noiseless fourth power is a
+negative real number. The estimator is scaled for a signal whose noiseless
+symbol components are about +-128 (an RMS symbol magnitude of about 181).
+
+Input sideband
+^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 0
+     - ``start``
+     - first beat of a burst
+   * - 8:1
+     - ``src``
+     - source ID, taken from the first beat
+   * - 8+LANE_CNT_W:9 (15:9)
+     - ``lanes``
+     - on the ``tlast`` beat, the number of valid lanes, 1 to LANES; 0 or a
+       value over LANES means LANES
+
+On every beat other than the last, all lanes are valid and ``lanes`` is
+ignored. ``src`` is ignored except on the first beat.
+
+Output sideband
+^^^^^^^^^^^^^^^
+
+Every output beat carries the tag of its burst. The record fields are valid on
+the ``tlast`` beat and are zero on every other beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits (production)
+     - field
+     - meaning
+   * - 7:0
+     - ``src``
+     - source ID of the burst
+   * - 15:8
+     - ``seq``
+     - burst sequence number (SEQ_W bits)
+   * - 16
+     - ``first``
+     - first output beat of the burst
+   * - 23:17
+     - ``lanes``
+     - valid lanes in this beat (LANES except on a partial last beat)
+   * - 55:24
+     - ``est``
+     - computed estimate, signed, in 2^-32 turn per symbol; zero when the
+       burst was not estimated (short or busy)
+   * - 87:56
+     - ``step``
+     - applied NCO step, same format
+   * - 103:88
+     - ``quality``
+     - quality ratio, unsigned, 16 fraction bits; zero when not estimated
+   * - 104
+     - ``fallback``
+     - the stored estimate (or zero) was applied instead of ``est``
+   * - 106:105
+     - ``reason``
+     - 0 none, 1 quality, 2 short, 3 busy
+   * - 107
+     - ``no_stored``
+     - fallback found no valid table entry and applied zero
+   * - 108
+     - ``found_x``
+     - sync word found on X
+   * - 110:109
+     - ``rot_x``
+     - quarter turns applied to X (0 when not found)
+   * - 111
+     - ``found_y``
+     - sync word found on Y
+   * - 113:112
+     - ``rot_y``
+     - quarter turns applied to Y (0 when not found)
+   * - 121:114
+     - ``slips``
+     - suspected cycle slips of both polarizations, saturating at 255
+   * - 122
+     - ``bad``
+     - the burst was truncated or lost beats
+   * - 123
+     - ``bad_trunc``
+     - the burst was truncated at the input
+   * - 124
+     - ``bad_overrun``
+     - beats of the burst were dropped at the output buffer
+   * - 127:125
+     - reserved
+     - zero
+
+Lanes past ``lanes`` on a partial last beat carry zero. The order of the fields
+is the order of ``tuser_out_raw_t`` in ``bcr_pkg``, ``src`` lowest. Builds with
+another SEQ_W or LANE_CNT_W move the later fields accordingly.
+
+Bursts
+------
+
+A burst opens on a beat with ``start`` set and ends on its ``tlast`` beat. Its
+first N symbols form the estimation window, or the whole burst when it is
+shorter. Each accepted burst gets a sequence number, zero for the first burst
+after reset and one more, modulo 2^SEQ_W, for each later accepted burst.
+Discarded bursts get none.
+
+The settings N, M and the quality threshold are taken from the registers at
+the burst's first beat at the input port. A register write that completes
+before that cycle is seen by the burst.
+
+Framing errors
+^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - behavior
+   * - ``start`` while a burst is open
+     - the open burst ends at its previous beat and is marked bad
+       (``bad_trunc``); the new burst opens
+   * - ``start`` fewer than 3 cycles after the previous accepted start
+     - the new burst is discarded up to its ``tlast`` or the next accepted
+       start, and one framing error is counted; a burst still open ends at
+       its previous beat and is marked bad
+   * - a beat with no open burst
+     - discarded, one framing error counted for each such beat
+   * - an idle cycle inside a burst
+     - the burst ends at its previous beat and is marked bad (``bad_trunc``);
+       later beats without ``start`` are beats with no open burst
+
+A truncated burst keeps its window, shortened to the symbols received.
+
+Estimation
+----------
+
+Fourth power
+^^^^^^^^^^^^
+
+The fourth power P4(r) of a symbol r = a + jb is formed in two squarings. The
+first gives u = (a^2 - b^2) + j 2ab, and each component is rounded and
+saturated as ``sat(SQ_W, (v + 2^(SQ_SHIFT-1)) >>> SQ_SHIFT)``. The second
+squares u the same way, rounding with Z_SHIFT and saturating to Z_W bits.
+Here ``>>>`` is an arithmetic shift, ``sat(W, v)`` clamps v to the W-bit two's
+complement range, SQ_SHIFT = 8, SQ_W = 12, Z_SHIFT = 7 and Z_W = 12. Full-scale
+input saturates and never wraps.
+
+Lag sums
+^^^^^^^^
+
+For a window of W symbols per polarization with fourth powers z_k (k = 0 to
+W-1), the lag sums are
+
+``C(m) = sum over k = m..W-1 of z_k conj(z_(k-m))``, for X plus for Y,
+
+for m = 1 to M, and ``C(0) = sum over k of |z_k|^2`` for X plus for Y. The sums
+are exact (no rounding), and no accumulator wraps at N_MAX with every z at full
+scale.
+
+Angles
+^^^^^^
+
+The angle and magnitude of each lag sum come from one vectoring CORDIC,
+defined here bit for bit because the record carries its results. Let
+``s = max(0, bitlen(C(0)) - (CORDIC_W - 2))`` with CORDIC_W = 20, where bitlen
+is the position of the highest set bit plus one. Then ``C0n = C(0) >> s``, and
+the CORDIC input of lag m is ``x = Re C(m) >>> s`` and ``y = Im C(m) >>> s``,
+held in CORDIC_X_W = 22 bits.
+
+1. If ``x < 0``, set ``x = -x``, ``y = -y`` and ``a = 2^(ANG_W-1)``, else
+   ``a = 0``.
+2. For i = 0 to CORDIC_ITERS - 1 (16): if ``y < 0`` then
+   ``x, y, a = x - (y >>> i), y + (x >>> i), a - T[i]``, else
+   ``x, y, a = x + (y >>> i), y - (x >>> i), a + T[i]``, with all three
+   updates taken from the old x and y.
+3. The angle phi(m) is ``a`` modulo 2^ANG_W as a signed ANG_W-bit number (one
+   turn is 2^24), and the magnitude mag(m) is the final ``x``.
+
+T[i] = round(atan(2^-i) / 2pi * 2^24), the table ``ATAN_TABLE`` in bcr_pkg.
+
+Unwrap and least squares
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Lags are solved in pairs, lags 2p-1 and 2p in pass p. Let
+``S(k) = sum over j = 1..k of j Phi(j)`` and
+``c(k) = round(2^32 / sum over j = 1..k of j^2)``, the function ``ls_coef``.
+
+* ``Phi(1) = phi(1)``, the principal value.
+* For lag 2 the prediction is ``pred = 2 Phi(1)``.
+* For lag m in pass p >= 2 the prediction is ``pred = m * slope``, with
+  ``slope = (S(2p-2) c(2p-2) + 2^31) >>> 32``.
+* ``Phi(m) = pred + wrap(phi(m) - pred)``, where wrap takes the low ANG_W bits
+  as a signed number.
+
+The estimate is ``est = sat(32, (S(M) c(M) + 2^25) >>> 26)``, a signed phase
+increment per symbol in units of 2^-32 turn. The fourth power scales the
+frequency by four, so the capture range is |f| < baud/8 (3.84 GHz at
+30.72 GBaud), where lag 1 wraps.
+
+Quality and reliability
+^^^^^^^^^^^^^^^^^^^^^^^
+
+``Q = sum over m = 1..M of mag(m)`` and ``D = (M * C0n * 26981) >> 14``, where
+26981 is the CORDIC gain times 2^14. The quality passes when ``D > 0`` and
+``Q * 2^16 > THR * D``, with THR the 16-bit threshold register. The record's
+quality is ``min(65535, floor(Q * 2^16 / D))``, or zero when D is zero.
+
+A burst is estimated when it was admitted, its job was not dropped and its
+window is not short. A window is short when it holds fewer than 256 symbols
+(N_MIN, the shortest window the configuration allows) or 2M symbols or fewer.
+An estimated burst is reliable when its quality passes. An all-zero window has
+C(0) = 0, so it can never be reliable.
+
+Fallback
+^^^^^^^^
+
+A reliable estimate is applied and written to entry ``src`` of the source
+table, which marks the entry valid. Otherwise the valid entry of ``src`` is
+applied, or zero with ``no_stored`` set. The reason is short when the window is
+short, else busy when the burst was not estimated for lack of resources, else
+quality. The table is read and written in burst order, so a fallback sees the
+write of every earlier burst.
+
+Admission and busy
+^^^^^^^^^^^^^^^^^^
+
+The estimator has two window slots and works on one job at a time. A burst is
+admitted when a slot is free at its first beat. A short window frees its slot
+at its last window beat without a job. A job starts when the correlator is
+idle and the solver has one of its two contexts free. A job that can start at
+the burst's first beat runs its first pass on the arriving symbols. Otherwise
+it waits until its window is complete and reads every pass from the window
+store. A pass lasts ``max(N/LANES, 6)`` cycles, and a job takes
+``ceil(M/2)`` passes.
+
+When a job starts, it is checked against its deadline, counted with the full
+N, and a job that would not finish before its burst's first beat leaves the
+delay line is dropped with reason busy. The sustained rate is one estimated
+burst per ``ceil(M/2) * max(N/LANES, 6)`` cycles. Bursts that start at least
+that far apart are all estimated. At N = 512 and M = 16 (64 cycles), one burst
+of any length between longer bursts costs no estimate, because the second slot
+holds its window.
+
+Sequence of results
+^^^^^^^^^^^^^^^^^^^
+
+Every accepted burst gets exactly one result, in burst order. Each result
+carries the burst's sequence number, which is checked against the burst's own
+when its first beat is derotated. A mismatch sets the ``SEQ_ERR`` status bit.
+It is an internal error and does not occur in a correct design.
+
+Correction
+----------
+
+Derotation
+^^^^^^^^^^
+
+The NCO phase of the burst starts at zero on its first symbol. Lane i of beat
+b (b = 0 for the first beat) gets ``theta = (b * LANES * step + i * step) mod
+2^32``, shared by X and Y. The lookup index is ``k = ((theta + 2^21) >> 22)
+mod 1024`` into the tables ``COS[k] = round(2047 cos(2 pi k / 1024))`` and
+``SIN[k] = round(2047 sin(2 pi k / 1024))``. A symbol a + jb is derotated to
+``sat(10, (a COS + b SIN + 2^10) >>> 11)`` and
+``sat(10, (b COS - a SIN + 2^10) >>> 11)``.
+
+Carrier phase
+^^^^^^^^^^^^^
+
+Each polarization has its own phase track. The symbols of a beat form
+LANES/8 groups of eight. Group g of beat b starts at burst symbol
+``k0 = b * LANES + 8g``. Its window holds the burst's valid symbols k with
+``k0 + 3 - L <= k <= k0 + 3 + L``, so it never takes symbols of another burst
+or masked lanes. ``S_g`` is the sum of P4(y) over the window, and the group's
+fourth-power phase is ``theta4_g = angle(-S_g)``. The angle is the CORDIC of
+the angles section, without normalization, with inputs ``-Re S_g`` and
+``-Im S_g``, 12 iterations, the table ``CPE_ATAN_TABLE`` and one turn equal
+to 2^12.
+
+The track T is a 14-bit number, modulo one carrier turn, in units of 2^-14
+carrier turn. The burst's first group sets T to theta4 sign-extended to 14
+bits. Each later group adds ``d = wrap12(theta4_g - theta4_(g-1))``, the
+difference taken as a signed 12-bit number. A group with no valid symbol
+(past the lane count of the last beat) leaves T unchanged. A slip is
+suspected when ``|d| > 1536`` (3/8 turn of the fourth power). The record's
+slip count is the number of suspected slips of both polarizations, saturating
+at 255.
+
+The symbols of group g are derotated by T with the lookup index
+``k = ((T + 8) >> 4) mod 1024`` and the rounding of the NCO.
+
+Sync word
+^^^^^^^^^
+
+The sync word is 64 symbols, held in SYNC_WORD0 to SYNC_WORD3 as 128 bits.
+Symbol j uses bit ``2j`` for I and bit ``2j+1`` for Q, where 0 stands for +1
+and 1 for -1; bit 0 of the word is bit 0 of SYNC_WORD0. The word sits at burst
+symbols ``64 S`` to ``64 S + 63``, where S is the sync offset (0 to 15).
+
+For each polarization, with y_j the corrected symbols and w_j the word symbols
+(unscaled, +-1 +-j), ``R = sum of y_j conj(w_j)`` and
+``E = sum of |Re y_j| + |Im y_j|``. The four candidate values are Re R, -Im R,
+-Re R and Im R for rotations 0 to 3. The rotation is the one with the largest
+value, the lower rotation on a tie. The word is found when that value times
+256 is greater than the sync threshold times E. Otherwise, and for a burst
+that ends before symbol ``64 S + 63``, the word is absent and the rotation is
+zero.
+
+A rotation r multiplies every symbol of that polarization of the burst by j^r:
+r = 1 maps a + jb to -b + ja, r = 2 to -a - jb, and r = 3 to b - ja. A negated
+-512 saturates to 511.
+
+Output
+------
+
+Each burst leaves in order, with its own tag on every beat and its record on
+its last beat. The first beat of a burst is held until the burst's sync
+decision is known. The output buffer holds BUF_DEPTH beats (64 in production,
+128 with 16 lanes). With ``tready`` low for up to 32 cycles at a time, bursts
+two idle cycles apart and any sync offset, no beat is lost.
+
+When the buffer is full, an arriving beat is dropped and its burst is marked
+bad (``bad_overrun``). One entry is kept for last beats, so a non-last beat is
+dropped when one entry or none is free. A burst that keeps any beat always
+delivers its last beat with ``tlast`` and its record. A burst that keeps no
+beat produces no output, its sequence number is skipped and it is counted as
+lost.
+
+Latency
+-------
+
+The result of a burst that finds the estimator idle is in the NCO's queue at
+most 80 cycles after the window's last beat at the input port, at N = 512 and
+M = 16. The testbench observes the queue at ``bcr_top`` signal
+``res_push``. At N = N_MAX and M = M_MAX it is there before the burst's first
+beat leaves the delay line of DELAY_BEATS (160) cycles.
+
+With ``tready`` high, a burst's first output beat leaves at most
+``DELAY_BEATS + (S + 1) * 64 / LANES + 48`` cycles after its first input beat.
+
+Reset
+-----
+
+While ``i_rst_n`` is low, ``o_m_tvalid`` is low, ``o_pready`` is low and input
+beats are ignored. Reset clears all control state, valid bits, queues,
+counters, status, the interrupt enable and the source table valid bits, and
+sets every configuration register to its reset value. Memory contents are not
+cleared, and no memory word is read before it is written. A burst that began
+before reset ended is not resumed; its later beats are beats with no open
+burst. The first cycle with ``i_rst_n`` high accepts an input beat and an APB
+access.
+
+Registers
+---------
+
+The APB4 port has 12 address bits and 32-bit registers. Accesses complete with
+no wait state, except source table accesses, which wait with ``o_pready`` low
+while the table is in use by the hardware. A write with ``i_pstrb`` other than
+``4'hf``, to a read-only register, to an unmapped address or of an illegal value
+returns ``o_pslverr`` and changes nothing. A read of an unmapped address
+returns zero with ``o_pslverr``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 31:0 identifier 0x4243_5201
+   * - 0x004
+     - CTRL
+     - W1
+     - 0 clear counters, 1 clear source table valid bits; reads zero
+   * - 0x008
+     - EST_CFG
+     - RW
+     - 10:0 N (multiple of 64, 256 to N_MAX, reset 512), 22:16 M (1 to M_MAX,
+       reset 16)
+   * - 0x00C
+     - QUAL_THR
+     - RW
+     - 15:0 threshold, 16 fraction bits (reset 0x0F5C, about 0.06)
+   * - 0x010
+     - CPE_CFG
+     - RW
+     - 4:0 L (4 to 16, reset 8)
+   * - 0x014
+     - SYNC_CFG
+     - RW
+     - 3:0 S (0 to 15, reset 0), 15:8 sync threshold, 8 fraction bits
+       (reset 0x80)
+   * - 0x018
+     - STATUS
+     - RW1C
+     - sticky: 0 framing, 1 truncated, 2 overrun, 3 lost burst, 4 fallback,
+       5 sync absent, 6 slip, 7 SEQ_ERR
+   * - 0x01C
+     - IRQ_EN
+     - RW
+     - 7:0 enables of the STATUS bits (reset 0)
+   * - 0x020 to 0x02C
+     - SYNC_WORD0 to SYNC_WORD3
+     - RW
+     - staged sync word bits 31:0 to 127:96 (reset 0)
+   * - 0x040 to 0x070
+     - counters
+     - RO
+     - see below
+   * - 0x080 to 0x09C
+     - TBL_VALID0 to TBL_VALID7
+     - RO
+     - valid bits of source table entries 32i to 32i+31
+   * - 0x400 to 0x7FC
+     - SRC_TABLE
+     - RW
+     - entry ``(offset - 0x400) / 4``, the stored step
+
+Bits not named are reserved, read zero and must be written with zero; a write
+that sets a reserved bit is illegal. The interrupt ``o_irq`` is high while
+``STATUS & IRQ_EN`` is non-zero.
+
+The sync word registers are staged. A write to SYNC_WORD0, 1 or 2 changes
+only the staged copy. A write to SYNC_WORD3 copies all four staged words to
+the active word in one cycle. Reads return the staged copy.
+
+A write to SRC_TABLE stores the value and marks the entry valid. A read of an
+entry that is not valid returns zero. The hardware reads and writes the table
+in burst order. An APB access waits while the hardware holds the table, so an
+APB write that meets a hardware write to the same entry lands second. Clearing
+the valid bits through CTRL takes effect in one cycle and does not wait.
+
+Counters are 32 bits, saturate at 0xFFFF_FFFF and clear through CTRL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - counter
+     - counts
+   * - 0x040
+     - BURSTS_IN
+     - accepted bursts
+   * - 0x044
+     - ESTIMATED
+     - bursts estimated (quality computed)
+   * - 0x048
+     - FB_QUALITY
+     - fallbacks with reason quality
+   * - 0x04C
+     - FB_SHORT
+     - fallbacks with reason short
+   * - 0x050
+     - FB_BUSY
+     - fallbacks with reason busy
+   * - 0x054
+     - NO_STORED
+     - fallbacks that applied zero
+   * - 0x058
+     - SYNC_ABSENT
+     - polarizations without the sync word (up to two per burst)
+   * - 0x05C
+     - SLIPS
+     - suspected slips
+   * - 0x060
+     - OVERRUN
+     - bursts that lost beats at the output buffer
+   * - 0x064
+     - DROPPED
+     - beats dropped at the output buffer
+   * - 0x068
+     - LOST
+     - bursts that kept no beat
+   * - 0x06C
+     - FRAMING
+     - framing errors
+   * - 0x070
+     - TRUNCATED
+     - truncated bursts
+
+Configuration during traffic
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+N, M and the quality threshold take effect at the next burst start at the
+input port. L, the sync word, S and the sync threshold are taken by the CPE
+and sync units at each burst's first beat as it reaches them. A burst whose
+first beat enters the input port after the write completes uses the new
+value. A burst that entered more than DELAY_BEATS + 32 cycles before the
+write completed uses the old value. For a burst that entered in between, the
+order is free and either value may be used. No setting changes inside a
+burst.
+
+Limitations
+-----------
+
+* The sustained estimation rate is one burst per
+  ``ceil(M/2) * max(N/LANES, 6)`` cycles. Bursts that come faster fall back
+  with reason busy.
+* Gaussian noise at full scale, clipped to 10 bits, puts every sample on a
+  corner of the input range. Its fourth power is coherent, so the quality
+  metric passes it. The robustness figure holds for noise with a standard
+  deviation of 128 per component, which does not clip.
+* A burst shorter than 256 symbols always falls back with reason short.

@@ -1,0 +1,139 @@
+module bcr_ram_1r1w #(
+    parameter int WIDTH  = 64,
+    parameter int DEPTH  = 64,
+    parameter int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              i_clk,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_waddr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    input  logic              i_re,
+    input  logic [ADDR_W-1:0] i_raddr,
+    output logic [ WIDTH-1:0] o_rdata
+);
+
+  localparam int FLOP_BITS_MAX = 4096;
+  localparam bit USE_FLOPS = (WIDTH * DEPTH) <= FLOP_BITS_MAX;
+
+  // tile shape
+  localparam int TILE_DEPTH = (DEPTH > 64) ? 128 : ((DEPTH > 32) ? 64 : 32);
+  localparam int TILE_WIDTH = (TILE_DEPTH == 32) ? 46 : 64;
+  localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
+  localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+  localparam int COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+  localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int PAD_WIDTH = COLS * TILE_WIDTH;
+
+  logic [WIDTH-1:0] array_rdata;
+
+  // write-through bypass
+  logic             bypass_r;
+  logic [WIDTH-1:0] bypass_data_r;
+
+  always_ff @(posedge i_clk) begin
+    bypass_r <= i_re && i_we && (i_raddr == i_waddr);
+    if (i_re && i_we && (i_raddr == i_waddr)) begin
+      bypass_data_r <= i_wdata;
+    end
+  end
+
+  assign o_rdata = bypass_r ? bypass_data_r : array_rdata;
+
+  if (USE_FLOPS) begin : g_flops
+    logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] rdata_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_we) begin
+        mem_r[i_waddr] <= i_wdata;
+      end
+      if (i_re) begin
+        rdata_r <= mem_r[i_raddr];
+      end
+    end
+
+    assign array_rdata = rdata_r;
+  end else begin : g_tiles
+    logic [ROW_W-1:0] rd_row_r;
+    logic [PAD_WIDTH-1:0] row_rdata[ROWS];
+    logic [PAD_WIDTH-1:0] wdata_pad;
+
+    assign wdata_pad = PAD_WIDTH'(i_wdata);
+
+    always_ff @(posedge i_clk) begin
+      if (i_re) begin
+        rd_row_r <= ROW_W'(i_raddr >> TILE_ADDR_W);
+      end
+    end
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      logic row_we;
+      logic row_re;
+
+      assign row_we = i_we && ((i_waddr >> TILE_ADDR_W) == row);
+      assign row_re = i_re && ((i_raddr >> TILE_ADDR_W) == row);
+
+      for (genvar col = 0; col < COLS; col++) begin : g_col
+        if (TILE_DEPTH == 128) begin : g_t128
+          fakeregfile_128x64 u_tile (
+              .rclk     (i_clk),
+              .wclk     (i_clk),
+              .ren_in   (row_re),
+              .wen_in   (row_we),
+              .raddr_in (i_raddr[TILE_ADDR_W-1:0]),
+              .waddr_in (i_waddr[TILE_ADDR_W-1:0]),
+              .wdata_in (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
+              .wmask_in ({TILE_WIDTH{1'b1}}),
+              .rdata_out(row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end else if (TILE_DEPTH == 64) begin : g_t64
+          fakeregfile_64x64 u_tile (
+              .rclk     (i_clk),
+              .wclk     (i_clk),
+              .ren_in   (row_re),
+              .wen_in   (row_we),
+              .raddr_in (i_raddr[TILE_ADDR_W-1:0]),
+              .waddr_in (i_waddr[TILE_ADDR_W-1:0]),
+              .wdata_in (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
+              .wmask_in ({TILE_WIDTH{1'b1}}),
+              .rdata_out(row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end else begin : g_t32
+          fakeregfile_32x46 u_tile (
+              .rclk     (i_clk),
+              .wclk     (i_clk),
+              .ren_in   (row_re),
+              .wen_in   (row_we),
+              .raddr_in (i_raddr[TILE_ADDR_W-1:0]),
+              .waddr_in (i_waddr[TILE_ADDR_W-1:0]),
+              .wdata_in (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
+              .wmask_in ({TILE_WIDTH{1'b1}}),
+              .rdata_out(row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end
+      end
+    end
+
+    assign array_rdata = row_rdata[rd_row_r][WIDTH-1:0];
+  end
+
+  // checks
+  initial begin
+    assert (WIDTH > 0 && DEPTH > 1)
+    else $error("bcr_ram_1r1w: bad shape %0d x %0d", DEPTH, WIDTH);
+  end
+
+  property p_waddr_range;
+    @(posedge i_clk) i_we |-> (int'(i_waddr) < DEPTH);
+  endproperty
+
+  property p_raddr_range;
+    @(posedge i_clk) i_re |-> (int'(i_raddr) < DEPTH);
+  endproperty
+
+  a_waddr_range :
+  assert property (p_waddr_range);
+  a_raddr_range :
+  assert property (p_raddr_range);
+
+endmodule
