@@ -547,7 +547,9 @@ in burst order. An APB access waits while the hardware holds the table, so an
 APB write that meets a hardware write to the same entry lands second. Clearing
 the valid bits through CTRL takes effect in one cycle and does not wait.
 
-Counters are 32 bits, saturate at 0xFFFF_FFFF and clear through CTRL.
+Counters are 32 bits, saturate at 0xFFFF_FFFF and clear through CTRL. A clear
+and an event in the same cycle leave the counter at zero. A STATUS bit that is
+set by an event in the same cycle as a write of one to clear it stays set.
 
 .. list-table::
    :header-rows: 1

@@ -1,0 +1,165 @@
+Design review
+=============
+
+The architecture was reviewed before design work by working concrete cases
+through it: operations that meet on the same state, full queues, errors and
+resets in mid-operation, and the budgets recomputed. Each row gives the
+failing case found, its severity, the change made and the test or run that
+covers it. A later reading of the plan and the requirements added DR-15 to
+DR-17.
+
+A covering test is named as ``<test directory>/<test>`` and runs under
+``make test``. A row whose test is not yet in the suite says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-01
+     - Bursts that start on every beat put 120 or more bursts in the 160-beat
+       delay line while the per-burst queues held 54. A lost entry shifts every
+       later result onto the wrong burst until reset.
+     - serious
+     - A start fewer than three cycles after the previous accepted start is a
+       framing error and its burst is discarded. The queues hold 64 entries,
+       every entry carries the burst sequence number, bcr_nco checks it at
+       every pop and every queue has overflow assertions.
+     - not yet in the suite
+   * - DR-02
+     - One-beat bursts every three cycles with ``tready`` low for 250 cycles.
+       A sync-decision queue emptied on the read side overflowed, and later
+       bursts took other bursts' rotations.
+     - serious
+     - bcr_egress stores each decision in its burst's record slot as it
+       arrives and discards the decision of a burst that kept no beat.
+     - not yet in the suite
+   * - DR-03
+     - N = 256, M = 2, four-beat bursts every six cycles. Four windows were in
+       the solver at once and one-beat windows produced lag sums faster than
+       the slope loop could use them, so results missed the delay line.
+     - serious
+     - bcr_solve has two contexts, a job starts only when one is free, a pass
+       lasts at least six cycles and a job checks its deadline when it starts.
+     - not yet in the suite
+   * - DR-04
+     - N = 512, M = 16, a 16-beat burst followed by four more 16-beat bursts
+       from new lasers. With one window store three of every four bursts fell
+       back with reason busy.
+     - serious
+     - Two window slots and a job queue, so one short burst between long
+       ones costs no estimate. The sustained rate is a stated limitation.
+     - not yet in the suite
+   * - DR-05
+     - 6 dB signal against noise judged by the ratio of lag 1 alone. Any
+       threshold that rejects 98% of noise at N = 256 rejects about half the
+       good 6 dB bursts at N = 512.
+     - serious
+     - The quality metric averages the coherence ratio over all M lags. The
+       threshold product is formed after the first pass, so only an add and a
+       compare follow the last CORDIC.
+     - not yet in the suite
+   * - DR-06
+     - Noiseless QPSK at (+-1 +-j)/sqrt(2). ``arg(sum y^4)/4`` is 1/8 turn, the
+       CPE puts every symbol on an axis and the sync word cannot choose
+       between two rotations.
+     - serious
+     - The group phase is ``angle(-S)/4``. The specification fixes the
+       constellation and the sync-word bit mapping.
+     - not yet in the suite
+   * - DR-07
+     - A burst from source 3 followed by one from source 7. No output field
+       named the source or the burst, so the burst tag of each symbol could
+       not be checked.
+     - serious
+     - Every output beat carries the source ID, sequence number and
+       first-beat flag, and the record carries the source ID.
+     - not yet in the suite
+   * - DR-08
+     - The correlator's multiply, 128-lane tree and accumulate were budgeted
+       at 4 cycles. With carry-propagate adders at 1.1 ns per level they take
+       10, giving 84 beats against the 80-beat target.
+     - serious
+     - A carry-save reduction of partial products and lanes with one
+       carry-propagate add per beat, and a CORDIC of two iterations per
+       cycle. The back end has 18 cycles, 78 beats in all.
+     - not yet in the suite
+   * - DR-09
+     - 16-lane build with S = 15. The sync word ends at beat 63, and the head
+       of a burst waits for it in a 64-beat buffer, so bursts are dropped with
+       ``tready`` high.
+     - serious
+     - bcr_pkg derives the buffer depth from S_MAX, LANES, the sync latency,
+       32 beats of stall and the read pipeline (128 at 16 lanes), with an
+       elaboration check in bcr_top.
+     - not yet in the suite
+   * - DR-10
+     - The sync word is written as four registers over eight or more cycles.
+       A burst starting between the writes correlates against half an old and
+       half a new word.
+     - minor
+     - The four registers are staged and take effect together when the last
+       one is written.
+     - not yet in the suite
+   * - DR-11
+     - An all-zero burst compared 0 < 0 and reported the sync word found.
+     - minor
+     - The word is absent when the best value is at or under the limit.
+     - not yet in the suite
+   * - DR-12
+     - Slips counted as a step close to a quarter turn never fire after a
+       correct unwrap, and fire on normal drift if applied to principal
+       values.
+     - minor
+     - The track is kept modulo one carrier turn, and a slip is suspected when
+       a wrapped fourth-power step exceeds 3/8 turn.
+     - not yet in the suite
+   * - DR-13
+     - The 80-beat target was measured to the result push, while the fixed
+       delay line puts the burst's first derotated symbol 153 beats after the
+       window's last beat.
+     - minor
+     - The specification defines the point of application as the result in
+       the NCO's queue and states the end-to-end latency separately.
+     - not yet in the suite
+   * - DR-14
+     - Gaussian noise at full scale, clipped to 10 bits, puts every sample on
+       a corner. The fourth power is coherent and the quality metric passes
+       all 100 noise bursts.
+     - minor
+     - No change to the metric. The specification lists the limitation and
+       states the noise level of the robustness test.
+     - not yet in the suite
+   * - DR-15
+     - Sync offset 0, output stalled with burst A's last beat in the reserved
+       entry. Burst B loses its first 20 beats, so it had no record slot and
+       its decision was discarded. B's later beats are kept, and B's head then
+       waits for a decision that never comes. The output hangs until reset.
+     - serious
+     - bcr_egress opens a burst's record slot when its first beat arrives,
+       whether or not the beat is kept, stores the decision there and frees
+       the slot at the last beat if no beat was kept. B comes out shortened
+       and marked bad.
+     - not yet in the suite
+   * - DR-16
+     - N = 512, M = 16, a 40-symbol noise burst. Its window holds more than 2M
+       symbols, and the noise coherence ratio of a short window is about 0.09,
+       as high as a good 6 dB burst's. Such bursts pass the threshold, apply a
+       random step and overwrite the source's good table entry.
+     - serious
+     - A window of fewer than 256 symbols, the shortest window the
+       configuration allows, falls back with reason short, as does a window
+       of 2M symbols or fewer.
+     - not yet in the suite
+   * - DR-17
+     - A burst ends with 20 valid lanes in its last beat. The output carried
+       no lane count, so the receiver could not tell the 20 symbols from the
+       44 unused lanes.
+     - serious
+     - Every output beat carries its valid-lane count in ``tuser``, and unused
+       lanes are zero.
+     - not yet in the suite
