@@ -1,0 +1,192 @@
+Bursa-CR microarchitecture
+==========================
+
+The block runs on one clock with one synchronous active-low reset, and it
+takes one beat in every cycle. The input has no backpressure, so every unit
+between the input port and the output buffer runs without stalls and carries
+a valid bit with each beat. The only point that waits is the read side of the
+output buffer.
+
+The input stream is split in two. The delay line holds every beat for
+DELAY_BEATS cycles. Meanwhile the estimator takes the burst's window, forms
+the least-squares estimate of the frequency offset and places the result in
+the NCO's queue before the burst's first beat leaves the delay line. The NCO
+removes the offset, the CPE removes the carrier phase of each polarization,
+the sync unit finds each polarization's quadrant, and the egress unit applies
+the rotation and sends the burst out with its record.
+
+::
+
+                +-> bcr_pow4 -> bcr_xcorr -> bcr_solve --+ results
+                |   (r^4,       (MACs,       (CORDIC,     |
+   stream in ---+    window      lag sums)    unwrap, LS, |
+   bcr_ingress  |    store)                   table)      v
+                +-> delay line ----------------------> bcr_nco -> bcr_cpe -> bcr_sync -> bcr_egress -> stream out
+                                                                                         (buffer, rotation,
+   APB <-> bcr_regs (configuration, counters, interrupt)                                  record)
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - function
+   * - bcr_ingress
+     - Framing, look-ahead for the last beat, framing errors and start
+       spacing, sequence numbers, per-burst capture of N, M and the threshold,
+       admission to a window slot, window tap, descriptors, delay line
+   * - bcr_pow4
+     - Fourth power of every symbol, window energy C(0), two-slot window
+       store
+   * - bcr_xcorr
+     - Slot state, job scheduler with deadline check, 4 x LANES complex MACs
+       over lag pairs, carry-save reduction, lag-sum accumulators
+   * - bcr_solve
+     - Normalization and CORDIC of every lag sum, predicted-slope unwrap, least
+       squares, quality, reliability, source table, two contexts, result
+       queue
+   * - bcr_nco
+     - Result pop and sequence check, 32-bit phase per burst, lane offsets,
+       sine and cosine lookup, derotation
+   * - bcr_cpe
+     - Fourth-power phase per group of eight symbols and polarization, track
+       modulo one carrier turn, slip count, derotation
+   * - bcr_sync
+     - Correlation with the sync word at the programmed offset, rotation
+       decision per polarization
+   * - bcr_egress
+     - Output buffer, record slots, head-of-burst hold, rotation, overrun,
+       AXI4-Stream output
+   * - bcr_regs
+     - APB4 slave, configuration, staged sync word, source table access,
+       counters, status and interrupt
+
+Per-burst information moves in order. Descriptors go from bcr_ingress to
+bcr_solve, results from bcr_solve to bcr_nco, and sync decisions from
+bcr_sync into the record slots of bcr_egress. Every entry carries the burst
+sequence number, and every queue has assertions against overflow and
+sequence mismatch. The record fields of the result ride with the burst's last
+beat from bcr_nco onwards, and bcr_cpe adds the slip count.
+
+Estimator timing
+----------------
+
+A job is the correlation and solve of one window. The correlator computes two
+lags over the whole window in one pass, so a job takes ``ceil(M/2)`` passes
+of ``max(N/LANES, 6)`` cycles. The first pass runs on the arriving fourth
+powers when the job can start at the burst's first beat. Later passes read
+the window store back to back. The six-cycle floor is the time the solver
+needs per pass to update its slope.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - cycles at N = 512, M = 16
+     - cycles at N = 1024, M = 16
+   * - input port to the first fourth power at the MACs (bcr_ingress 2,
+       bcr_pow4 2)
+     - 4
+     - 4
+   * - window's last beat at the port to the last MAC operand
+     - 60
+     - 116
+   * - MAC, carry-save reduction and accumulate
+     - 4
+     - 4
+   * - normalize and CORDIC of the last lag pair
+     - 9
+     - 9
+   * - unwrap, least-squares sum and scale
+     - 3
+     - 3
+   * - reliability, table access and push
+     - 2
+     - 2
+   * - window's last beat to the result in the queue
+     - 78
+     - 134
+   * - burst's first beat to the result in the queue
+     - 85
+     - 149
+
+The production delay line is 160 beats, which leaves 11 cycles of margin at
+N = 1024 and M = 16. bcr_pkg derives it as
+``ceil(M_MAX/2) * max(N_MAX/LANES, 6) + 32`` and bcr_top checks it at
+elaboration.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - unit
+     - words x bits (production)
+     - implementation
+   * - delay line
+     - bcr_ingress
+     - 160 x (2,560 + sideband)
+     - bcr_ram_1r1w, register-file tiles
+   * - window store
+     - bcr_pow4
+     - 2 x 16 x 3,072
+     - bcr_ram_1r1w, register-file tiles
+   * - output buffer
+     - bcr_egress
+     - 64 x (2,560 + sideband)
+     - bcr_ram_1r1w, register-file tiles
+   * - source table
+     - bcr_solve
+     - 256 x 32
+     - bcr_ram_1p, one fakeram7_256x32
+
+The wrappers use a flop array up to 4,096 bits. Above that, bcr_ram_1r1w
+tiles ASAP7 fakeregfile macros (32x46 up to 32 words, 64x64 up to 64 words,
+128x64 above) and bcr_ram_1p tiles fakeram7_256x32. Both have a registered
+read with one cycle of latency. bcr_ram_1r1w forwards the write data when
+the address being written is read in the same cycle, so the macro's own
+behavior in that case never shows. The output of bcr_ram_1p is undefined in
+the cycle after a write. The simulation models of the macros are in
+``dv/models``. The per-burst queues and record slots are small and use
+flops.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - production
+     - rule
+   * - LANES
+     - 64
+     - symbols per polarization per beat, divides 64, multiple of 8
+   * - N_MAX
+     - 1,024
+     - multiple of 64, at least 256
+   * - M_MAX
+     - 16
+     - 1 to 64
+   * - MACS
+     - 256
+     - 4 x LANES
+   * - DELAY_BEATS
+     - 160
+     - ``ceil(M_MAX/2) * max(N_MAX/LANES, 6) + 32``
+   * - QUEUE_DEPTH
+     - 64
+     - power of two above ``ceil(DELAY_BEATS/3) + 8``
+   * - BUF_DEPTH
+     - 64
+     - power of two above ``16 * 64/LANES + 6 + 32 + 2 + 1``
+   * - SEQ_W
+     - 8
+     - wide enough that no sequence number repeats inside the block
+
+The builds tested are the production build and four others: 16 lanes,
+N_MAX = 256, M_MAX = 4 and M_MAX = 64. The file lists in ``rtl`` name them.
