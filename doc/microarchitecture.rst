@@ -147,7 +147,7 @@ Memories
 The wrappers use a flop array up to 4,096 bits. Above that, bcr_ram_1r1w
 tiles ASAP7 fakeregfile macros (32x46 up to 32 words, 64x64 up to 64 words,
 128x64 above) and bcr_ram_1p tiles fakeram7_256x32. Both have a registered
-read with one cycle of latency. bcr_ram_1r1w forwards the write data when
+read with one cycle of latency, and the read data holds until the next read. bcr_ram_1r1w forwards the write data when
 the address being written is read in the same cycle, so the macro's own
 behavior in that case never shows. The output of bcr_ram_1p is undefined in
 the cycle after a write. The simulation models of the macros are in

@@ -22,7 +22,7 @@ module bcr_ram_1p #(
   localparam int COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
   localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int PAD_WIDTH = COLS * TILE_WIDTH;
-  localparam int TILE_ADDR_PAD = (ADDR_W > TILE_ADDR_W) ? ADDR_W : TILE_ADDR_W;
+  localparam int TILE_ADDR_PAD = ((ADDR_W > TILE_ADDR_W) ? ADDR_W : TILE_ADDR_W) + 1;
 
   if (USE_FLOPS) begin : g_flops
     logic [WIDTH-1:0] mem_r[DEPTH];
@@ -56,7 +56,7 @@ module bcr_ram_1p #(
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic row_en;
 
-      assign row_en = i_en && ((addr_pad >> TILE_ADDR_W) == row);
+      assign row_en = i_en && ((addr_pad >> TILE_ADDR_W) == TILE_ADDR_PAD'(row));
 
       for (genvar col = 0; col < COLS; col++) begin : g_col
         fakeram7_256x32 u_tile (

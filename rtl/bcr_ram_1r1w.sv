@@ -23,6 +23,7 @@ module bcr_ram_1r1w #(
   localparam int COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
   localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int PAD_WIDTH = COLS * TILE_WIDTH;
+  localparam int ADDR_PAD_W = ((ADDR_W > TILE_ADDR_W) ? ADDR_W : TILE_ADDR_W) + 1;
 
   logic [WIDTH-1:0] array_rdata;
 
@@ -30,9 +31,10 @@ module bcr_ram_1r1w #(
   logic             bypass_r;
   logic [WIDTH-1:0] bypass_data_r;
 
+  // the output holds until the next read, bypass included
   always_ff @(posedge i_clk) begin
-    bypass_r <= i_re && i_we && (i_raddr == i_waddr);
-    if (i_re && i_we && (i_raddr == i_waddr)) begin
+    if (i_re) begin
+      bypass_r <= i_we && (i_raddr == i_waddr);
       bypass_data_r <= i_wdata;
     end
   end
@@ -57,12 +59,16 @@ module bcr_ram_1r1w #(
     logic [ROW_W-1:0] rd_row_r;
     logic [PAD_WIDTH-1:0] row_rdata[ROWS];
     logic [PAD_WIDTH-1:0] wdata_pad;
+    logic [ADDR_PAD_W-1:0] raddr_pad;
+    logic [ADDR_PAD_W-1:0] waddr_pad;
 
     assign wdata_pad = PAD_WIDTH'(i_wdata);
+    assign raddr_pad = ADDR_PAD_W'(i_raddr);
+    assign waddr_pad = ADDR_PAD_W'(i_waddr);
 
     always_ff @(posedge i_clk) begin
       if (i_re) begin
-        rd_row_r <= ROW_W'(i_raddr >> TILE_ADDR_W);
+        rd_row_r <= ROW_W'(raddr_pad >> TILE_ADDR_W);
       end
     end
 
@@ -70,8 +76,8 @@ module bcr_ram_1r1w #(
       logic row_we;
       logic row_re;
 
-      assign row_we = i_we && ((i_waddr >> TILE_ADDR_W) == row);
-      assign row_re = i_re && ((i_raddr >> TILE_ADDR_W) == row);
+      assign row_we = i_we && ((waddr_pad >> TILE_ADDR_W) == ADDR_PAD_W'(row));
+      assign row_re = i_re && ((raddr_pad >> TILE_ADDR_W) == ADDR_PAD_W'(row));
 
       for (genvar col = 0; col < COLS; col++) begin : g_col
         if (TILE_DEPTH == 128) begin : g_t128
@@ -80,8 +86,8 @@ module bcr_ram_1r1w #(
               .wclk     (i_clk),
               .ren_in   (row_re),
               .wen_in   (row_we),
-              .raddr_in (i_raddr[TILE_ADDR_W-1:0]),
-              .waddr_in (i_waddr[TILE_ADDR_W-1:0]),
+              .raddr_in (raddr_pad[TILE_ADDR_W-1:0]),
+              .waddr_in (waddr_pad[TILE_ADDR_W-1:0]),
               .wdata_in (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
               .wmask_in ({TILE_WIDTH{1'b1}}),
               .rdata_out(row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH])
@@ -92,8 +98,8 @@ module bcr_ram_1r1w #(
               .wclk     (i_clk),
               .ren_in   (row_re),
               .wen_in   (row_we),
-              .raddr_in (i_raddr[TILE_ADDR_W-1:0]),
-              .waddr_in (i_waddr[TILE_ADDR_W-1:0]),
+              .raddr_in (raddr_pad[TILE_ADDR_W-1:0]),
+              .waddr_in (waddr_pad[TILE_ADDR_W-1:0]),
               .wdata_in (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
               .wmask_in ({TILE_WIDTH{1'b1}}),
               .rdata_out(row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH])
@@ -104,8 +110,8 @@ module bcr_ram_1r1w #(
               .wclk     (i_clk),
               .ren_in   (row_re),
               .wen_in   (row_we),
-              .raddr_in (i_raddr[TILE_ADDR_W-1:0]),
-              .waddr_in (i_waddr[TILE_ADDR_W-1:0]),
+              .raddr_in (raddr_pad[TILE_ADDR_W-1:0]),
+              .waddr_in (waddr_pad[TILE_ADDR_W-1:0]),
               .wdata_in (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
               .wmask_in ({TILE_WIDTH{1'b1}}),
               .rdata_out(row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH])
