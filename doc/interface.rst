@@ -433,6 +433,12 @@ decision is known. The output buffer holds BUF_DEPTH beats (64 in production,
 128 with 16 lanes). With ``tready`` low for up to 32 cycles at a time, bursts
 two idle cycles apart and any sync offset, no beat is lost.
 
+A beat holds its buffer entry from its arrival until the cycle it is
+accepted at the output, and the entry is free again in the next cycle. A
+stall adds to the beats held, and the backlog drains only in cycles without
+an arriving beat. A stall of 32 cycles loses nothing once the backlog of
+earlier stalls has drained.
+
 When the buffer is full, an arriving beat is dropped and its burst is marked
 bad (``bad_overrun``). One entry is kept for last beats, so a non-last beat is
 dropped when one entry or none is free. A burst that keeps any beat always
@@ -583,7 +589,7 @@ set by an event in the same cycle as a write of one to clear it stays set.
      - suspected slips
    * - 0x060
      - OVERRUN
-     - bursts that lost beats at the output buffer
+     - bursts that lost beats at the output buffer, lost bursts included
    * - 0x064
      - DROPPED
      - beats dropped at the output buffer
