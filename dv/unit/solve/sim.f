@@ -1,0 +1,12 @@
+rtl/bcr_pkg.sv
+rtl/bcr_solve_pkg.sv
+rtl/bcr_ram_1r1w.sv
+rtl/bcr_ram_1p.sv
+rtl/bcr_cordic.sv
+rtl/bcr_solve_fifo.sv
+rtl/bcr_solve_queue.sv
+rtl/bcr_solve_dot.sv
+rtl/bcr_solve_pass.sv
+rtl/bcr_solve.sv
+-f dv/models/models.f
+dv/unit/solve/tb.sv
