@@ -40,18 +40,11 @@ module bcr_ram_1p #(
     assign o_rdata = rdata_r;
   end else begin : g_tiles
     logic [TILE_ADDR_PAD-1:0] addr_pad;
-    logic [ROW_W-1:0] rd_row_r;
     logic [PAD_WIDTH-1:0] row_rdata[ROWS];
     logic [PAD_WIDTH-1:0] wdata_pad;
 
     assign addr_pad  = TILE_ADDR_PAD'(i_addr);
     assign wdata_pad = PAD_WIDTH'(i_wdata);
-
-    always_ff @(posedge i_clk) begin
-      if (i_en && !i_we) begin
-        rd_row_r <= ROW_W'(addr_pad >> TILE_ADDR_W);
-      end
-    end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic row_en;
@@ -70,7 +63,19 @@ module bcr_ram_1p #(
       end
     end
 
-    assign o_rdata = row_rdata[rd_row_r][WIDTH-1:0];
+    if (ROWS == 1) begin : g_one_row
+      assign o_rdata = row_rdata[0][WIDTH-1:0];
+    end else begin : g_rows
+      logic [ROW_W-1:0] rd_row_r;
+
+      always_ff @(posedge i_clk) begin
+        if (i_en && !i_we) begin
+          rd_row_r <= ROW_W'(addr_pad >> TILE_ADDR_W);
+        end
+      end
+
+      assign o_rdata = row_rdata[rd_row_r][WIDTH-1:0];
+    end
   end
 
   // checks

@@ -56,21 +56,14 @@ module bcr_ram_1r1w #(
 
     assign array_rdata = rdata_r;
   end else begin : g_tiles
-    logic [ROW_W-1:0] rd_row_r;
-    logic [PAD_WIDTH-1:0] row_rdata[ROWS];
-    logic [PAD_WIDTH-1:0] wdata_pad;
+    logic [ PAD_WIDTH-1:0] row_rdata [ROWS];
+    logic [ PAD_WIDTH-1:0] wdata_pad;
     logic [ADDR_PAD_W-1:0] raddr_pad;
     logic [ADDR_PAD_W-1:0] waddr_pad;
 
     assign wdata_pad = PAD_WIDTH'(i_wdata);
     assign raddr_pad = ADDR_PAD_W'(i_raddr);
     assign waddr_pad = ADDR_PAD_W'(i_waddr);
-
-    always_ff @(posedge i_clk) begin
-      if (i_re) begin
-        rd_row_r <= ROW_W'(raddr_pad >> TILE_ADDR_W);
-      end
-    end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic row_we;
@@ -120,7 +113,19 @@ module bcr_ram_1r1w #(
       end
     end
 
-    assign array_rdata = row_rdata[rd_row_r][WIDTH-1:0];
+    if (ROWS == 1) begin : g_one_row
+      assign array_rdata = row_rdata[0][WIDTH-1:0];
+    end else begin : g_rows
+      logic [ROW_W-1:0] rd_row_r;
+
+      always_ff @(posedge i_clk) begin
+        if (i_re) begin
+          rd_row_r <= ROW_W'(raddr_pad >> TILE_ADDR_W);
+        end
+      end
+
+      assign array_rdata = row_rdata[rd_row_r][WIDTH-1:0];
+    end
   end
 
   // checks
