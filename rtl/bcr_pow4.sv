@@ -1,5 +1,6 @@
 module bcr_pow4
   import bcr_pkg::*;
+  import bcr_xcorr_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -21,5 +22,350 @@ module bcr_pow4
     input  logic   [WIN_BEAT_W-1:0] i_rd_beat,
     output zbeat_t                  o_rd_data
 );
+
+  localparam int POLS = 2;
+  localparam int SQ1_W = 2 * SYM_W + 1;
+  localparam int SQ2_W = 2 * SQ_W + 1;
+  localparam int STORE_DEPTH = SLOTS * WIN_BEATS_MAX;
+  localparam int STORE_ADDR_W = SLOT_W + WIN_BEAT_W;
+
+  // The RAM wrapper indexes its 32-word tiles with five address bits even when
+  // the store is shallower, so the address is widened to match.
+  localparam int STORE_RAM_ADDR_W = max2(STORE_ADDR_W, 5);
+
+  // energy tree: two squares per symbol, rows ordered by booth digit
+  localparam int C0_PRODUCTS = 2 * POLS * LANES;
+  localparam int C0_ROWS = PP_ROWS * C0_PRODUCTS + 1;
+  localparam int C0_LEVELS = csa_levels(C0_ROWS);
+  localparam int C0_LEVELS_A = (C0_LEVELS + 1) / 2;
+  localparam int C0_LEVELS_B = C0_LEVELS - C0_LEVELS_A;
+  localparam int C0_ROWS_A = csa_rows(C0_ROWS, C0_LEVELS_A);
+  localparam logic [C0_W-1:0] C0_CONST = C0_W'(pp_const(C0_PRODUCTS));
+
+  typedef logic signed [SQ_W-1:0] sq_t;
+
+  typedef struct packed {
+    sq_t q;
+    sq_t i;
+  } sqc_t;
+
+  typedef sqc_t [POLS-1:0][LANES-1:0] sq_beat_t;
+
+  function automatic sq_t round_sq(input logic signed [SQ1_W-1:0] value);
+    logic signed [SQ1_W-1:0] shifted;
+    shifted = (value + SQ1_W'(1 << (SQ_SHIFT - 1))) >>> SQ_SHIFT;
+    if (shifted > SQ1_W'((1 << (SQ_W - 1)) - 1)) begin
+      return sq_t'((1 << (SQ_W - 1)) - 1);
+    end else if (shifted < -SQ1_W'(1 << (SQ_W - 1))) begin
+      return sq_t'(-(1 << (SQ_W - 1)));
+    end
+    return sq_t'(shifted);
+  endfunction
+
+  function automatic z_t round_z(input logic signed [SQ2_W-1:0] value);
+    logic signed [SQ2_W-1:0] shifted;
+    shifted = (value + SQ2_W'(1 << (Z_SHIFT - 1))) >>> Z_SHIFT;
+    if (shifted > SQ2_W'((1 << (Z_W - 1)) - 1)) begin
+      return z_t'((1 << (Z_W - 1)) - 1);
+    end else if (shifted < -SQ2_W'(1 << (Z_W - 1))) begin
+      return z_t'(-(1 << (Z_W - 1)));
+    end
+    return z_t'(shifted);
+  endfunction
+
+  // lanes in use
+  logic [LANE_CNT_W-1:0] tap_lanes;
+  logic [     LANES-1:0] tap_lane_on;
+
+  assign tap_lanes = ((i_tap_side.lanes == '0) || (int'(i_tap_side.lanes) > LANES))
+      ? LANE_CNT_W'(LANES) : i_tap_side.lanes;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      tap_lane_on[lane] = lane < int'(tap_lanes);
+    end
+  end
+
+  // window beat index
+  logic [WIN_BEAT_W:0] beat_next_r;
+  logic [WIN_BEAT_W:0] tap_beat;
+
+  assign tap_beat = i_tap_side.first ? '0 : beat_next_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_next_r <= '0;
+    end else if (i_tap_valid) begin
+      beat_next_r <= tap_beat + 1'b1;
+    end
+  end
+
+  // first squaring
+  sq_beat_t                   sq_nxt;
+  sq_beat_t                   sq_r;
+  logic                       sq_valid_r;
+  tap_side_t                  sq_side_r;
+  logic      [WIN_BEAT_W-1:0] sq_beat_r;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int pol = 0; pol < POLS; pol++) begin
+        logic signed [SQ1_W-1:0] a;
+        logic signed [SQ1_W-1:0] b;
+        cplx_t                   r;
+        r = (pol == 0) ? i_tap_data.x[lane] : i_tap_data.y[lane];
+        a = tap_lane_on[lane] ? SQ1_W'(r.i) : '0;
+        b = tap_lane_on[lane] ? SQ1_W'(r.q) : '0;
+        sq_nxt[pol][lane].i = round_sq(a * a - b * b);
+        sq_nxt[pol][lane].q = round_sq((a * b) <<< 1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sq_valid_r <= 1'b0;
+    end else begin
+      sq_valid_r <= i_tap_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sq_r      <= sq_nxt;
+    sq_side_r <= i_tap_side;
+    sq_beat_r <= tap_beat[WIN_BEAT_W-1:0];
+  end
+
+  // second squaring
+  zbeat_t                     z_nxt;
+  zbeat_t                     z_r;
+  logic                       z_valid_r;
+  tap_side_t                  z_side_r;
+  logic      [WIN_BEAT_W-1:0] z_beat_r;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int pol = 0; pol < POLS; pol++) begin
+        logic signed [SQ2_W-1:0] a;
+        logic signed [SQ2_W-1:0] b;
+        z_t                      z_i;
+        z_t                      z_q;
+        a   = SQ2_W'(sq_r[pol][lane].i);
+        b   = SQ2_W'(sq_r[pol][lane].q);
+        z_i = round_z(a * a - b * b);
+        z_q = round_z((a * b) <<< 1);
+        if (pol == 0) begin
+          z_nxt.x[lane].i = z_i;
+          z_nxt.x[lane].q = z_q;
+        end else begin
+          z_nxt.y[lane].i = z_i;
+          z_nxt.y[lane].q = z_q;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      z_valid_r <= 1'b0;
+    end else begin
+      z_valid_r <= sq_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    z_r      <= z_nxt;
+    z_side_r <= sq_side_r;
+    z_beat_r <= sq_beat_r;
+  end
+
+  assign o_z_valid = z_valid_r;
+  assign o_z_data  = z_r;
+  assign o_z_side  = z_side_r;
+
+  // window store
+  bcr_ram_1r1w #(
+      .WIDTH (ZBEAT_W),
+      .DEPTH (STORE_DEPTH),
+      .ADDR_W(STORE_RAM_ADDR_W)
+  ) u_store (
+      .i_clk  (i_clk),
+      .i_we   (z_valid_r),
+      .i_waddr(STORE_RAM_ADDR_W'({z_side_r.slot, z_beat_r})),
+      .i_wdata(z_r),
+      .i_re   (i_rd_en),
+      .i_raddr(STORE_RAM_ADDR_W'({i_rd_slot, i_rd_beat})),
+      .o_rdata(o_rd_data)
+  );
+
+  // energy rows
+  logic [C0_ROWS-1:0][C0_W-1:0] c0_rows;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int part = 0; part < 2 * POLS; part++) begin
+        z_t       value;
+        pp_rows_t rows;
+        case (part)
+          0: value = z_r.x[lane].i;
+          1: value = z_r.x[lane].q;
+          2: value = z_r.y[lane].i;
+          default: value = z_r.y[lane].q;
+        endcase
+        rows = booth_rows(booth_encode(value), value, 1'b0);
+        for (int row = 0; row < PP_ROWS; row++) begin
+          c0_rows[row*C0_PRODUCTS+lane*2*POLS+part] = C0_W'(rows[row]);
+        end
+      end
+    end
+    c0_rows[C0_ROWS-1] = C0_CONST;
+  end
+
+  // energy tree, first half
+  logic [C0_ROWS_A-1:0][C0_W-1:0] c0_part;
+  logic [C0_ROWS_A-1:0][C0_W-1:0] c0_part_r;
+  logic                           c0_part_valid_r;
+  logic                           c0_part_first_r;
+
+  bcr_xcorr_csa #(
+      .W      (C0_W),
+      .ROWS_IN(C0_ROWS),
+      .LEVELS (C0_LEVELS_A)
+  ) u_c0_tree_a (
+      .i_rows(c0_rows),
+      .o_rows(c0_part)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c0_part_valid_r <= 1'b0;
+    end else begin
+      c0_part_valid_r <= z_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    c0_part_r       <= c0_part;
+    c0_part_first_r <= z_side_r.first;
+  end
+
+  // energy tree, second half
+  logic [1:0][C0_W-1:0] c0_pair;
+  logic [1:0][C0_W-1:0] c0_pair_r;
+  logic                 c0_pair_valid_r;
+  logic                 c0_pair_first_r;
+
+  bcr_xcorr_csa #(
+      .W      (C0_W),
+      .ROWS_IN(C0_ROWS_A),
+      .LEVELS (C0_LEVELS_B)
+  ) u_c0_tree_b (
+      .i_rows(c0_part_r),
+      .o_rows(c0_pair)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c0_pair_valid_r <= 1'b0;
+    end else begin
+      c0_pair_valid_r <= c0_part_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    c0_pair_r       <= c0_pair;
+    c0_pair_first_r <= c0_part_first_r;
+  end
+
+  // window energy
+  logic [C0_W-1:0] c0_nxt;
+
+  bcr_xcorr_acc #(
+      .W(C0_W)
+  ) u_c0_acc (
+      .i_clk    (i_clk),
+      .i_add    (c0_pair_valid_r),
+      .i_clear  (c0_pair_valid_r && c0_pair_first_r),
+      .i_sum    (c0_pair_r[0]),
+      .i_carry  (c0_pair_r[1]),
+      .o_acc_nxt(c0_nxt),
+      .o_acc    (o_c0)
+  );
+
+  // checks
+`ifndef SYNTHESIS
+  localparam int SHADOW_W = C0_W + 8;
+
+  logic [SHADOW_W-1:0] shadow_beat;
+  logic [SHADOW_W-1:0] shadow_beat_a_r;
+  logic [SHADOW_W-1:0] shadow_beat_b_r;
+  logic [SHADOW_W-1:0] shadow_acc_r;
+  logic [SHADOW_W-1:0] shadow_acc_nxt;
+
+  always_comb begin
+    shadow_beat = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      shadow_beat += SHADOW_W'(int'(z_r.x[lane].i) * int'(z_r.x[lane].i));
+      shadow_beat += SHADOW_W'(int'(z_r.x[lane].q) * int'(z_r.x[lane].q));
+      shadow_beat += SHADOW_W'(int'(z_r.y[lane].i) * int'(z_r.y[lane].i));
+      shadow_beat += SHADOW_W'(int'(z_r.y[lane].q) * int'(z_r.y[lane].q));
+    end
+  end
+
+  assign shadow_acc_nxt = (c0_pair_first_r ? '0 : shadow_acc_r) + shadow_beat_b_r;
+
+  always_ff @(posedge i_clk) begin
+    shadow_beat_a_r <= shadow_beat;
+    shadow_beat_b_r <= shadow_beat_a_r;
+    if (c0_pair_valid_r) begin
+      shadow_acc_r <= shadow_acc_nxt;
+    end
+  end
+
+  property p_c0_headroom;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        c0_pair_valid_r |-> (shadow_acc_nxt == SHADOW_W'(c0_nxt));
+  endproperty
+
+  // o_c0 holds the window's energy C0_LAT cycles after its last z beat
+  property p_c0_on_time;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        (z_valid_r && z_side_r.last) |-> ##C0_LAT (SHADOW_W'(o_c0) == shadow_acc_r);
+  endproperty
+
+  a_c0_headroom :
+  assert property (p_c0_headroom);
+  a_c0_on_time :
+  assert property (p_c0_on_time);
+`endif
+
+  property p_beat_in_window;
+    @(posedge i_clk) disable iff (!i_rst_n) i_tap_valid |-> (int'(tap_beat) < WIN_BEATS_MAX);
+  endproperty
+
+  property p_beat_follows;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        (i_tap_valid && !i_tap_side.last) |=> (i_tap_valid && !i_tap_side.first);
+  endproperty
+
+  property p_first_after_last;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        (i_tap_valid && i_tap_side.last) |=> (!i_tap_valid || i_tap_side.first);
+  endproperty
+
+  property p_read_known;
+    @(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> !$isunknown(
+        {i_rd_slot, i_rd_beat}
+    );
+  endproperty
+
+  a_beat_in_window :
+  assert property (p_beat_in_window);
+  a_beat_follows :
+  assert property (p_beat_follows);
+  a_first_after_last :
+  assert property (p_first_after_last);
+  a_read_known :
+  assert property (p_read_known);
 
 endmodule

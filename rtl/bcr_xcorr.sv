@@ -1,5 +1,6 @@
 module bcr_xcorr
   import bcr_pkg::*;
+  import bcr_xcorr_pkg::*;
 (
     input logic            i_clk,
     input logic            i_rst_n,
@@ -31,5 +32,681 @@ module bcr_xcorr
     output logic      o_end_valid,
     output job_end_t  o_end
 );
+
+  localparam int BEATS_W = WIN_BEAT_W + 1;
+  localparam int IDX_W = $clog2(PASS_CYCLES_MAX + 1);
+  localparam int SYMS_W = BEATS_W + LANE_CNT_W;
+  localparam int LANE_SHIFT = $clog2(LANES);
+  localparam int PER_PASS_W = max2(N_W - LANE_SHIFT, $clog2(SOLVE_PASS_MIN + 1));
+
+  typedef logic [BEATS_W-1:0] beats_t;
+  typedef logic [IDX_W-1:0] idx_t;
+
+  function automatic idx_t pass_len(input beats_t beats);
+    return (int'(beats) > SOLVE_PASS_MIN) ? IDX_W'(beats) : IDX_W'(SOLVE_PASS_MIN);
+  endfunction
+
+  function automatic logic [PASS_W-1:0] pass_count(input logic [M_W-1:0] m);
+    return PASS_W'(({1'b0, m} + 1'b1) >> 1);
+  endfunction
+
+  // latest start that still leaves the job and the back end inside the delay line
+  function automatic logic [TS_W-1:0] job_limit(input logic [TS_W-1:0] t_first,
+                                                input logic [N_W-1:0] n, input logic [M_W-1:0] m);
+    logic [PER_PASS_W-1:0] per_pass;
+    logic [      TS_W-1:0] cycles;
+    per_pass = PER_PASS_W'(n >> LANE_SHIFT);
+    if (int'(per_pass) < SOLVE_PASS_MIN) begin
+      per_pass = PER_PASS_W'(SOLVE_PASS_MIN);
+    end
+    cycles = TS_W'(pass_count(m)) * TS_W'(per_pass);
+    return t_first + TS_W'(DELAY_BEATS - BACK_CYCLES) - cycles;
+  endfunction
+
+  function automatic logic is_late(input logic [TS_W-1:0] limit, input logic [TS_W-1:0] now);
+    logic [TS_W-1:0] slack;
+    slack = limit - now;
+    return slack[TS_W-1];
+  endfunction
+
+  // slot state
+  logic   [ SLOTS-1:0] busy_r;
+  logic   [ SLOTS-1:0] open_r;
+  logic   [ SLOTS-1:0] full_r;
+  logic   [ SLOTS-1:0] wait_r;
+  logic   [ SLOTS-1:0] late_r;
+  logic   [SLOT_W-1:0] older_r;
+  logic   [ SEQ_W-1:0] slot_seq_r  [SLOTS];
+  logic   [   M_W-1:0] slot_m_r    [SLOTS];
+  beats_t              slot_beats_r[SLOTS];
+  logic   [  TS_W-1:0] slot_limit_r[SLOTS];
+  logic   [ END_W-1:0] slot_end_r  [SLOTS];
+  logic   [  C0_W-1:0] slot_c0_r   [SLOTS];
+
+  assign o_slot_free = ~busy_r;
+
+  // arriving window beat
+  logic   [    SLOT_W-1:0] z_slot;
+  logic                    z_first;
+  logic                    z_last;
+  logic                    z_short;
+  beats_t                  z_beat;
+  logic   [LANE_CNT_W-1:0] z_lanes;
+  logic   [    SYMS_W-1:0] z_symbols;
+  logic   [       M_W-1:0] z_m;
+
+  assign z_slot = i_z_side.slot;
+  assign z_first = i_z_valid && i_z_side.first;
+  assign z_last = i_z_valid && i_z_side.last;
+  assign z_beat = i_z_side.first ? '0 : slot_beats_r[z_slot];
+  assign z_lanes = ((i_z_side.lanes == '0) || (int'(i_z_side.lanes) > LANES))
+      ? LANE_CNT_W'(LANES) : i_z_side.lanes;
+  assign z_symbols = (SYMS_W'(z_beat) << LANE_SHIFT) + SYMS_W'(z_lanes);
+  assign z_m = i_z_side.first ? i_z_side.cfg.m : slot_m_r[z_slot];
+  assign z_short = z_last && ((int'(z_symbols) < N_MIN) || (z_symbols <= SYMS_W'({z_m, 1'b0})));
+
+  // running job: the op of this cycle (live) or of the next cycle (store)
+  logic                      run_r;
+  logic                      run_live_r;
+  logic                      run_done_r;
+  logic     [    PASS_W-1:0] run_pass_r;
+  idx_t                      run_idx_r;
+  beats_t                    run_beats_r;
+  logic     [    PASS_W-1:0] run_passes_r;
+  logic     [    SLOT_W-1:0] run_slot_r;
+  logic     [     SEQ_W-1:0] run_seq_r;
+  logic     [       M_W-1:0] run_m_r;
+  logic     [     END_W-1:0] run_end_r;
+
+  // op of this cycle issued from the store sequence
+  logic                      op_store_r;
+  logic                      op_rd_r;
+  logic                      op_first_r;
+  logic                      op_end_r;
+  op_tag_t                   op_tag_r;
+  logic     [PASSES_MAX-1:0] sel_r;
+
+  // end queue
+  logic     [     SEQ_W-1:0] eq_seq_r     [END_DEPTH];
+  job_end_e                  eq_status_r  [END_DEPTH];
+  logic     [ END_DEPTH-1:0] eq_done_r;
+  logic     [       END_W:0] eq_head_r;
+  logic     [       END_W:0] eq_tail_r;
+  logic     [     END_W-1:0] eq_tail_idx;
+  logic                      eq_push;
+  logic                      eq_pop;
+
+  assign eq_tail_idx = eq_tail_r[END_W-1:0];
+
+  // start, drop and the idle cycles
+  logic              idle_now;
+  logic              idle_next;
+  logic              live_start;
+  logic [SLOT_W-1:0] cand;
+  logic              cand_ready;
+  logic              cand_late;
+  logic              drop;
+  logic              store_start;
+
+  assign idle_now = !op_store_r && !run_live_r;
+
+  assign live_start = z_first && !z_short && idle_now && (wait_r == '0) && i_ctx_free && !is_late(
+      job_limit(i_z_side.t_first, i_z_side.cfg.n, i_z_side.cfg.m), i_now
+  );
+
+  assign cand = wait_r[older_r] ? older_r : ~older_r;
+  assign cand_ready = wait_r[cand] && full_r[cand];
+  assign cand_late = late_r[cand] || is_late(slot_limit_r[cand], i_now);
+  assign drop = cand_ready && cand_late;
+  assign store_start = cand_ready && !cand_late && idle_next && i_ctx_free;
+
+  // live first pass
+  logic   live_op;
+  logic   live_data;
+  logic   live_last;
+  beats_t live_beats;
+  logic   live_end;
+  logic   live_abort;
+  logic   live_finish;
+  logic   live_to_store;
+
+  // The first beat of a live job can neither end its window nor its pass, as a
+  // one-beat window is short, so the pass end is taken from the registers alone.
+  assign live_op = live_start || run_live_r;
+  assign live_data = live_start || (run_live_r && !run_done_r);
+  assign live_last = run_live_r && !run_done_r && i_z_side.last;
+  assign live_beats = live_last ? BEATS_W'(run_idx_r + 1'b1) : run_beats_r;
+  assign live_abort = live_last && z_short;
+  assign live_end = run_live_r && (run_done_r || live_last) && !live_abort
+      && (int'(run_idx_r) + 1 >= SOLVE_PASS_MIN);
+  assign live_finish = live_end && (run_passes_r == PASS_W'(1));
+  assign live_to_store = live_end && (run_passes_r != PASS_W'(1));
+
+  assign idle_next = !(run_r && !run_live_r) && !(run_live_r && !live_finish);
+
+  // store op issue for the next cycle
+  logic                iss_valid;
+  logic   [PASS_W-1:0] iss_pass;
+  idx_t                iss_idx;
+  beats_t              iss_beats;
+  logic   [PASS_W-1:0] iss_passes;
+  logic   [SLOT_W-1:0] iss_slot;
+  logic   [ SEQ_W-1:0] iss_seq;
+  logic   [   M_W-1:0] iss_m;
+  logic   [ END_W-1:0] iss_end_idx;
+  logic                iss_rd;
+  logic                iss_first;
+  logic                iss_end;
+  logic                iss_last;
+  logic                iss_last_read;
+
+  always_comb begin
+    iss_valid   = run_r && !run_live_r;
+    iss_pass    = run_pass_r;
+    iss_idx     = run_idx_r;
+    iss_beats   = run_beats_r;
+    iss_passes  = run_passes_r;
+    iss_slot    = run_slot_r;
+    iss_seq     = run_seq_r;
+    iss_m       = run_m_r;
+    iss_end_idx = run_end_r;
+    if (store_start) begin
+      iss_valid   = 1'b1;
+      iss_pass    = PASS_W'(1);
+      iss_idx     = '0;
+      iss_beats   = slot_beats_r[cand];
+      iss_passes  = pass_count(slot_m_r[cand]);
+      iss_slot    = cand;
+      iss_seq     = slot_seq_r[cand];
+      iss_m       = slot_m_r[cand];
+      iss_end_idx = slot_end_r[cand];
+    end else if (live_to_store) begin
+      iss_valid = 1'b1;
+      iss_pass  = PASS_W'(2);
+      iss_idx   = '0;
+      iss_beats = live_beats;
+    end
+  end
+
+  assign iss_rd = iss_valid && (BEATS_W'(iss_idx) < iss_beats);
+  assign iss_first = iss_idx == '0;
+  assign iss_end = iss_idx == pass_len(iss_beats) - 1'b1;
+  assign iss_last = iss_end && (iss_pass == iss_passes);
+  assign iss_last_read = iss_valid && (iss_pass == iss_passes)
+      && (BEATS_W'(iss_idx) == iss_beats - 1'b1);
+
+  assign o_rd_en = iss_rd;
+  assign o_rd_slot = iss_slot;
+  assign o_rd_beat = iss_idx[WIN_BEAT_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r      <= 1'b0;
+      run_live_r <= 1'b0;
+    end else if (live_start) begin
+      run_r      <= 1'b1;
+      run_live_r <= 1'b1;
+    end else if (iss_valid) begin
+      run_r      <= !iss_last;
+      run_live_r <= 1'b0;
+    end else if (run_live_r && (live_abort || live_finish)) begin
+      run_r      <= 1'b0;
+      run_live_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (live_start) begin
+      run_done_r   <= z_last;
+      run_pass_r   <= PASS_W'(1);
+      run_idx_r    <= IDX_W'(1);
+      run_beats_r  <= BEATS_W'(1);
+      run_passes_r <= pass_count(i_z_side.cfg.m);
+      run_slot_r   <= z_slot;
+      run_seq_r    <= i_z_side.seq;
+      run_m_r      <= i_z_side.cfg.m;
+      run_end_r    <= eq_tail_idx;
+    end else if (iss_valid) begin
+      run_beats_r  <= iss_beats;
+      run_passes_r <= iss_passes;
+      run_slot_r   <= iss_slot;
+      run_seq_r    <= iss_seq;
+      run_m_r      <= iss_m;
+      run_end_r    <= iss_end_idx;
+      if (iss_end) begin
+        run_pass_r <= iss_pass + 1'b1;
+        run_idx_r  <= '0;
+      end else begin
+        run_pass_r <= iss_pass;
+        run_idx_r  <= iss_idx + 1'b1;
+      end
+    end else if (run_live_r) begin
+      run_idx_r <= run_idx_r + 1'b1;
+      if (live_last) begin
+        run_done_r  <= 1'b1;
+        run_beats_r <= live_beats;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      op_store_r <= 1'b0;
+      op_rd_r    <= 1'b0;
+      op_first_r <= 1'b0;
+      op_end_r   <= 1'b0;
+    end else begin
+      op_store_r <= iss_valid;
+      op_rd_r    <= iss_rd;
+      op_first_r <= iss_valid && iss_first;
+      op_end_r   <= iss_valid && iss_end;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    op_tag_r.end_idx <= iss_end_idx;
+    op_tag_r.last    <= iss_last;
+    op_tag_r.m       <= iss_m;
+    op_tag_r.slot    <= iss_slot;
+    op_tag_r.pass    <= iss_pass;
+    op_tag_r.seq     <= iss_seq;
+  end
+
+  // lag pair of the next op, pass 1 when no store op follows
+  always_ff @(posedge i_clk) begin
+    for (int pass = 0; pass < PASSES_MAX; pass++) begin
+      sel_r[pass] <= iss_valid ? (int'(iss_pass) == pass + 1) : (pass == 0);
+    end
+  end
+
+  // correlator
+  logic    mac_add;
+  logic    mac_first;
+  logic    mac_end;
+  logic    mac_keep;
+  op_tag_t mac_tag;
+  zbeat_t  mac_cur;
+  logic    lag_end;
+  op_tag_t lag_tag;
+  lag_sum_t lag_a;
+  lag_sum_t lag_b;
+
+  always_comb begin
+    if (live_op) begin
+      mac_add         = live_data;
+      mac_first       = live_start;
+      mac_end         = live_end;
+      mac_keep        = !live_end && !live_abort;
+      mac_tag.end_idx = live_start ? eq_tail_idx : run_end_r;
+      mac_tag.last    = live_finish;
+      mac_tag.m       = live_start ? i_z_side.cfg.m : run_m_r;
+      mac_tag.slot    = live_start ? z_slot : run_slot_r;
+      mac_tag.pass    = PASS_W'(1);
+      mac_tag.seq     = live_start ? i_z_side.seq : run_seq_r;
+    end else begin
+      mac_add   = op_rd_r;
+      mac_first = op_first_r;
+      mac_end   = op_end_r;
+      mac_keep  = op_store_r && !op_end_r;
+      mac_tag   = op_tag_r;
+    end
+  end
+
+  assign mac_cur = op_rd_r ? i_rd_data : i_z_data;
+
+  bcr_xcorr_mac u_mac (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_add  (mac_add),
+      .i_first(mac_first),
+      .i_end  (mac_end),
+      .i_tag  (mac_tag),
+      .i_sel  (sel_r),
+      .i_keep (mac_keep),
+      .i_cur  (mac_cur),
+      .o_end  (lag_end),
+      .o_tag  (lag_tag),
+      .o_lag_a(lag_a),
+      .o_lag_b(lag_b)
+  );
+
+  // window energy, captured per slot
+  logic [C0_LAT-1:0] cap_valid_r;
+  logic [SLOT_W-1:0] cap_slot_r  [C0_LAT];
+  logic [  C0_W-1:0] lag_c0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cap_valid_r <= '0;
+    end else begin
+      cap_valid_r <= {cap_valid_r[C0_LAT-2:0], z_last};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cap_slot_r[0] <= z_slot;
+    for (int stage = 1; stage < C0_LAT; stage++) begin
+      cap_slot_r[stage] <= cap_slot_r[stage-1];
+    end
+    if (cap_valid_r[C0_LAT-1]) begin
+      slot_c0_r[cap_slot_r[C0_LAT-1]] <= i_c0;
+    end
+  end
+
+  assign lag_c0 = (cap_valid_r[C0_LAT-1] && (cap_slot_r[C0_LAT-1] == lag_tag.slot))
+      ? i_c0 : slot_c0_r[lag_tag.slot];
+
+  // lag pairs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_lag_valid <= 1'b0;
+    end else begin
+      o_lag_valid <= lag_end;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (lag_end) begin
+      o_lag.seq   <= lag_tag.seq;
+      o_lag.pass  <= lag_tag.pass;
+      o_lag.lag_a <= lag_a;
+      o_lag.lag_b <= (2 * int'(lag_tag.pass) > int'(lag_tag.m)) ? '0 : lag_b;
+      o_lag.c0    <= lag_c0;
+    end
+  end
+
+  // jobs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_job_valid <= 1'b0;
+    end else begin
+      o_job_valid <= live_start || store_start;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (live_start) begin
+      o_job.m   <= i_z_side.cfg.m;
+      o_job.seq <= i_z_side.seq;
+    end else if (store_start) begin
+      o_job.m   <= slot_m_r[cand];
+      o_job.seq <= slot_seq_r[cand];
+    end
+  end
+
+  // slots
+  logic [SLOTS-1:0] free;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      free[slot] = (z_short && (int'(z_slot) == slot)) || (drop && (int'(cand) == slot))
+          || (iss_last_read && (int'(iss_slot) == slot))
+          || (live_finish && (int'(run_slot_r) == slot));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r  <= '0;
+      open_r  <= '0;
+      full_r  <= '0;
+      wait_r  <= '0;
+      late_r  <= '0;
+      older_r <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (i_alloc_valid && (int'(i_alloc_slot) == slot)) begin
+          busy_r[slot] <= 1'b1;
+        end else if (free[slot]) begin
+          busy_r[slot] <= 1'b0;
+        end
+        if (z_first && (int'(z_slot) == slot)) begin
+          late_r[slot] <= 1'b0;
+        end else if (busy_r[slot] && is_late(slot_limit_r[slot], i_now)) begin
+          late_r[slot] <= 1'b1;
+        end
+        if (i_z_valid && (int'(z_slot) == slot)) begin
+          open_r[slot] <= !z_last;
+          full_r[slot] <= z_last && !z_short;
+        end
+        if (z_first && (int'(z_slot) == slot)) begin
+          wait_r[slot] <= !live_start && !z_short;
+        end else if (z_short && (int'(z_slot) == slot)) begin
+          wait_r[slot] <= 1'b0;
+        end else if ((store_start || drop) && (int'(cand) == slot)) begin
+          wait_r[slot] <= 1'b0;
+        end
+      end
+      if (z_first) begin
+        older_r <= wait_r[~z_slot] ? ~z_slot : z_slot;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_z_valid) begin
+      slot_beats_r[z_slot] <= z_beat + 1'b1;
+    end
+    if (z_first) begin
+      slot_seq_r[z_slot]   <= i_z_side.seq;
+      slot_m_r[z_slot]     <= i_z_side.cfg.m;
+      slot_limit_r[z_slot] <= job_limit(i_z_side.t_first, i_z_side.cfg.n, i_z_side.cfg.m);
+      slot_end_r[z_slot]   <= eq_tail_idx;
+    end
+  end
+
+  // ends in burst order
+  logic             end_short;
+  logic [END_W-1:0] end_short_idx;
+  logic             end_done;
+
+  assign eq_push = z_first;
+  assign eq_pop = (eq_head_r != eq_tail_r) && eq_done_r[eq_head_r[END_W-1:0]];
+  assign end_short = z_short && !z_first;
+  assign end_short_idx = slot_end_r[z_slot];
+  assign end_done = lag_end && lag_tag.last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      eq_head_r <= '0;
+      eq_tail_r <= '0;
+      eq_done_r <= '0;
+    end else begin
+      if (eq_push) begin
+        eq_tail_r <= eq_tail_r + 1'b1;
+        eq_done_r[eq_tail_idx] <= z_short;
+      end
+      if (end_short) begin
+        eq_done_r[end_short_idx] <= 1'b1;
+      end
+      if (drop) begin
+        eq_done_r[slot_end_r[cand]] <= 1'b1;
+      end
+      if (end_done) begin
+        eq_done_r[lag_tag.end_idx] <= 1'b1;
+      end
+      if (eq_pop) begin
+        eq_head_r <= eq_head_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (eq_push) begin
+      eq_seq_r[eq_tail_idx]    <= i_z_side.seq;
+      eq_status_r[eq_tail_idx] <= JOB_SHORT;
+    end
+    if (end_short) begin
+      eq_status_r[end_short_idx] <= JOB_SHORT;
+    end
+    if (drop) begin
+      eq_status_r[slot_end_r[cand]] <= JOB_BUSY;
+    end
+    if (end_done) begin
+      eq_status_r[lag_tag.end_idx] <= JOB_DONE;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_end_valid <= 1'b0;
+    end else begin
+      o_end_valid <= eq_pop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (eq_pop) begin
+      o_end.seq    <= eq_seq_r[eq_head_r[END_W-1:0]];
+      o_end.status <= eq_status_r[eq_head_r[END_W-1:0]];
+    end
+  end
+
+  // checks
+  logic              job_on_r;
+  logic [PASS_W-1:0] chk_pass_r;
+  logic [   END_W:0] eq_count;
+  logic              last_op_now;
+  logic              ctx_free_r;
+
+  assign eq_count = eq_tail_r - eq_head_r;
+  assign last_op_now = (op_store_r && op_tag_r.last) || live_finish || live_abort;
+
+  always_ff @(posedge i_clk) begin
+    ctx_free_r <= i_ctx_free;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_on_r   <= 1'b0;
+      chk_pass_r <= '0;
+    end else begin
+      if (live_start || store_start) begin
+        job_on_r <= 1'b1;
+      end else if (last_op_now) begin
+        job_on_r <= 1'b0;
+      end
+      if (lag_end) begin
+        chk_pass_r <= lag_tag.last ? '0 : lag_tag.pass;
+      end
+    end
+  end
+
+  function automatic logic pending(input logic [END_W-1:0] idx, input logic [END_W:0] head,
+                                   input logic [END_W:0] tail, input logic [END_DEPTH-1:0] done);
+    logic [END_W:0] offset;
+    offset = {1'b0, idx} - {1'b0, head[END_W-1:0]};
+    offset[END_W] = 1'b0;
+    return (offset < tail - head) && !done[idx];
+  endfunction
+
+  property p_alloc_free;
+    @(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> o_slot_free[i_alloc_slot];
+  endproperty
+
+  property p_first_in_slot;
+    @(posedge i_clk) disable iff (!i_rst_n) z_first |-> (busy_r[z_slot] && !open_r[z_slot]);
+  endproperty
+
+  property p_beats_follow;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        (i_z_valid && !i_z_side.last) |=> (i_z_valid && !i_z_side.first && $stable(
+        z_slot
+    ));
+  endproperty
+
+  property p_live_beats;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        (run_live_r && !run_done_r) |-> (i_z_valid && (z_slot == run_slot_r));
+  endproperty
+
+  property p_one_job;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        (live_start || store_start) |-> (!job_on_r || (last_op_now && !live_start));
+  endproperty
+
+  property p_one_source;
+    @(posedge i_clk) disable iff (!i_rst_n) !(op_store_r && run_live_r);
+  endproperty
+
+  property p_job_ctx;
+    @(posedge i_clk) disable iff (!i_rst_n) o_job_valid |-> ctx_free_r;
+  endproperty
+
+  property p_end_queue_room;
+    @(posedge i_clk) disable iff (!i_rst_n) eq_push |-> (int'(eq_count) < END_DEPTH);
+  endproperty
+
+  property p_short_once;
+    @(posedge i_clk) disable iff (!i_rst_n) end_short |-> pending(
+        end_short_idx, eq_head_r, eq_tail_r, eq_done_r
+    );
+  endproperty
+
+  property p_drop_once;
+    @(posedge i_clk) disable iff (!i_rst_n) drop |-> pending(
+        slot_end_r[cand], eq_head_r, eq_tail_r, eq_done_r
+    );
+  endproperty
+
+  property p_done_once;
+    @(posedge i_clk) disable iff (!i_rst_n) end_done |-> pending(
+        lag_tag.end_idx, eq_head_r, eq_tail_r, eq_done_r
+    );
+  endproperty
+
+  property p_ends_apart;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        !(end_short && drop && (end_short_idx == slot_end_r[cand]))
+        && !(end_short && end_done && (end_short_idx == lag_tag.end_idx))
+        && !(drop && end_done && (slot_end_r[cand] == lag_tag.end_idx));
+  endproperty
+
+  property p_pass_order;
+    @(posedge i_clk) disable iff (!i_rst_n) lag_end |-> (lag_tag.pass == chk_pass_r + 1'b1);
+  endproperty
+
+  property p_pass_count;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        (lag_end && lag_tag.last) |-> (lag_tag.pass == pass_count(
+        lag_tag.m
+    ));
+  endproperty
+
+  property p_read_written;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        o_rd_en |-> (busy_r[o_rd_slot] && (BEATS_W'(o_rd_beat) < slot_beats_r[o_rd_slot]));
+  endproperty
+
+  a_alloc_free :
+  assert property (p_alloc_free);
+  a_first_in_slot :
+  assert property (p_first_in_slot);
+  a_beats_follow :
+  assert property (p_beats_follow);
+  a_live_beats :
+  assert property (p_live_beats);
+  a_one_job :
+  assert property (p_one_job);
+  a_one_source :
+  assert property (p_one_source);
+  a_job_ctx :
+  assert property (p_job_ctx);
+  a_end_queue_room :
+  assert property (p_end_queue_room);
+  a_short_once :
+  assert property (p_short_once);
+  a_drop_once :
+  assert property (p_drop_once);
+  a_done_once :
+  assert property (p_done_once);
+  a_ends_apart :
+  assert property (p_ends_apart);
+  a_pass_order :
+  assert property (p_pass_order);
+  a_pass_count :
+  assert property (p_pass_count);
+  a_read_written :
+  assert property (p_read_written);
 
 endmodule
