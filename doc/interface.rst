@@ -348,9 +348,15 @@ it waits until its window is complete and reads every pass from the window
 store. A pass lasts ``max(N/LANES, 6)`` cycles, and a job takes
 ``ceil(M/2)`` passes.
 
-When a job starts, it is checked against its deadline, counted with the full
-N, and a job that would not finish before its burst's first beat leaves the
-delay line is dropped with reason busy. The sustained rate is one estimated
+A pass over a window shorter than N lasts ``max(ceil(W/LANES), 6)`` cycles for a
+window of W symbols. The deadline is always counted with the full N: a job
+must be able to finish ``ceil(M/2) * max(N/LANES, 6)`` cycles after its start,
+plus the 22 cycles of the estimator's front and back ends, before its burst's
+first beat leaves the delay line. A job that can start at the burst's first
+beat is checked then. A waiting job is checked in every cycle once its window
+is complete and it is the oldest waiting job, and it is dropped with reason
+busy in the first cycle in which starting it would miss the deadline. A
+dropped job frees its slot in that cycle. The sustained rate is one estimated
 burst per ``ceil(M/2) * max(N/LANES, 6)`` cycles. Bursts that start at least
 that far apart are all estimated. At N = 512 and M = 16 (64 cycles), one burst
 of any length between longer bursts costs no estimate, because the second slot

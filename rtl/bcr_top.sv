@@ -356,6 +356,24 @@ module bcr_top
     @(posedge i_clk) disable iff (!i_rst_n) !ev_seq_err;
   endproperty
 
+  // results enter the queue in burst order
+  logic [SEQ_W-1:0] push_seq_expected_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      push_seq_expected_r <= '0;
+    end else if (res_push) begin
+      push_seq_expected_r <= res_push_seq + SEQ_W'(1);
+    end
+  end
+
+  property p_push_in_order;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    res_push |-> res_push_seq == push_seq_expected_r;
+  endproperty
+
+  a_push_in_order :
+  assert property (p_push_in_order);
   a_no_output_in_reset :
   assert property (p_no_output_in_reset);
   a_result_ready_at_first_beat :

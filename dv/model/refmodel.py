@@ -555,15 +555,15 @@ def schedule(p, bursts, timing):
                 prev_start = t0
             outcome.append(("short", True))
             continue
-        if on_arrival:
-            start = t0
-        else:
-            start = max(burst.window_last + timing["ready_lag"], corr_free, ctx_free[ctx], prev_start)
-        prev_start = start
-        if start + deadline + timing["tail"] > t0 + p.delay_beats:
-            slot_free[slot] = start
+        ready = t0 if on_arrival else burst.window_last + timing["ready_lag"]
+        start = t0 if on_arrival else max(ready, corr_free, ctx_free[ctx], prev_start)
+        # a waiting job is dropped in the first cycle in which starting it would miss its deadline
+        latest = t0 + p.delay_beats - deadline - timing["tail"]
+        if start > latest:
+            slot_free[slot] = max(ready, latest + 1)
             outcome.append(("busy", True))
             continue
+        prev_start = start
         corr_free = start + duration
         ctx_free[ctx] = start + duration + timing["ctx_tail"]
         slot_free[slot] = start + duration

@@ -323,12 +323,12 @@ def check_block(p, checks):
         model = refmodel.Model(p, sc).run()
         kinds = ["est" if b.estimated else ("short" if b.short else "busy") for b in model.bursts]
         # 120 waits in the second slot, 140 finds no slot, 190 gets the slot freed at 164
-        # and starts at 228, before its deadline; the queued N=1024 job would start at
-        # 728 and end after 630 + 160, and holds its slot until then, so the short
-        # burst at 660 is not admitted
+        # and starts at 228, before its deadline; the queued N=1024 job is ready at 646,
+        # already past its latest start of 640, so it is dropped and frees its slot then,
+        # and the short burst at 660 is admitted
         want = ["est", "est", "busy", "est", "est", "busy", "short"]
         checks.check(kinds == want, f"schedule: {kinds}, {want} by hand")
-        checks.check([b.admitted for b in model.bursts] == [True, True, False, True, True, True, False],
+        checks.check([b.admitted for b in model.bursts] == [True, True, False, True, True, True, True],
                      "schedule: admission")
 
     # fallback applies the source's stored estimate, and masked lanes leave as zero
