@@ -1,0 +1,6 @@
+-f dv/models/models.f
+rtl/bcr_pkg.sv
+rtl/bcr_ram_1r1w.sv
+rtl/bcr_delay_line.sv
+rtl/bcr_ingress.sv
+dv/unit/ingress/tb_ingress.sv

@@ -1,0 +1,131 @@
+module bcr_delay_line #(
+    parameter int WIDTH = 8,
+    parameter int DELAY = 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic             i_valid,
+    input logic [WIDTH-1:0] i_data,
+
+    output logic             o_valid,
+    output logic [WIDTH-1:0] o_data
+);
+
+  // write register, ram, output register
+  localparam int DEPTH = DELAY - 2;
+  localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int WORD_W = WIDTH + 1;
+
+  if (DEPTH < 2) begin : g_bad_delay
+    $error("bcr_delay_line: DELAY %0d is under 4", DELAY);
+  end
+
+  typedef struct packed {
+    logic             valid;
+    logic [WIDTH-1:0] data;
+  } word_t;
+
+  // write register
+  logic              write_valid_r;
+  logic  [WIDTH-1:0] write_data_r;
+  word_t             write_word;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_valid_r <= 1'b0;
+    end else begin
+      write_valid_r <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      write_data_r <= i_data;
+    end
+  end
+
+  assign write_word.valid = write_valid_r;
+  assign write_word.data  = write_data_r;
+
+  // pointers and fill flag
+  logic [ADDR_W-1:0] write_addr_r;
+  logic [ADDR_W-1:0] read_addr;
+  logic              write_wrap;
+  logic              filled_r;
+  logic              read_en;
+  logic              read_ok_r;
+
+  assign write_wrap = (write_addr_r == ADDR_W'(DEPTH - 1));
+  assign read_addr  = write_wrap ? '0 : write_addr_r + 1'b1;
+
+  // The word at read_addr was written DEPTH - 1 cycles ago, except in the
+  // first pass after reset, so reads wait until the pointer has wrapped once.
+  assign read_en    = i_rst_n && (filled_r || write_wrap);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_addr_r <= '0;
+      filled_r     <= 1'b0;
+      read_ok_r    <= 1'b0;
+    end else begin
+      write_addr_r <= write_wrap ? '0 : write_addr_r + 1'b1;
+      filled_r     <= filled_r || write_wrap;
+      read_ok_r    <= read_en;
+    end
+  end
+
+  // storage
+  word_t read_word;
+
+  // Writes wait for the end of reset because the pointer is unknown before
+  // the first reset edge.
+
+  bcr_ram_1r1w #(
+      .WIDTH(WORD_W),
+      .DEPTH(DEPTH)
+  ) u_ram (
+      .i_clk  (i_clk),
+      .i_we   (i_rst_n),
+      .i_waddr(write_addr_r),
+      .i_wdata(write_word),
+      .i_re   (read_en),
+      .i_raddr(read_addr),
+      .o_rdata(read_word)
+  );
+
+  // output register
+  logic             out_valid_r;
+  logic [WIDTH-1:0] out_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else begin
+      out_valid_r <= read_ok_r && read_word.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (read_ok_r && read_word.valid) begin
+      out_data_r <= read_word.data;
+    end
+  end
+
+  assign o_valid = out_valid_r;
+  assign o_data  = out_data_r;
+
+  // checks
+`ifdef FORMAL
+  a_read_apart :
+  assert property (@(posedge i_clk) !read_en || (read_addr != write_addr_r));
+`else
+  property p_read_apart;
+    @(posedge i_clk) read_en |-> (read_addr != write_addr_r);
+  endproperty
+
+  a_read_apart :
+  assert property (p_read_apart);
+`endif
+
+endmodule
