@@ -236,8 +236,9 @@ Framing errors
        (``bad_trunc``); the new burst opens
    * - ``start`` fewer than 3 cycles after the previous accepted start
      - the new burst is discarded up to its ``tlast`` or the next accepted
-       start, and one framing error is counted; a burst still open ends at
-       its previous beat and is marked bad
+       start (an idle cycle does not end the discard), and one framing error
+       is counted; a burst still open ends at its previous beat and is marked
+       bad
    * - a beat with no open burst
      - discarded, one framing error counted for each such beat
    * - an idle cycle inside a burst

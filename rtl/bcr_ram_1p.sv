@@ -84,11 +84,20 @@ module bcr_ram_1p #(
     else $error("bcr_ram_1p: bad shape %0d x %0d", DEPTH, WIDTH);
   end
 
+`ifdef FORMAL
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      assert (int'(i_addr) < DEPTH);
+    end
+  end
+`else
   property p_addr_range;
     @(posedge i_clk) i_en |-> (int'(i_addr) < DEPTH);
   endproperty
 
   a_addr_range :
   assert property (p_addr_range);
+
+`endif
 
 endmodule

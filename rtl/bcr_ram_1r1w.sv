@@ -134,6 +134,16 @@ module bcr_ram_1r1w #(
     else $error("bcr_ram_1r1w: bad shape %0d x %0d", DEPTH, WIDTH);
   end
 
+`ifdef FORMAL
+  always_ff @(posedge i_clk) begin
+    if (i_we) begin
+      assert (int'(i_waddr) < DEPTH);
+    end
+    if (i_re) begin
+      assert (int'(i_raddr) < DEPTH);
+    end
+  end
+`else
   property p_waddr_range;
     @(posedge i_clk) i_we |-> (int'(i_waddr) < DEPTH);
   endproperty
@@ -146,5 +156,7 @@ module bcr_ram_1r1w #(
   assert property (p_waddr_range);
   a_raddr_range :
   assert property (p_raddr_range);
+
+`endif
 
 endmodule
