@@ -18,4 +18,387 @@ module bcr_cpe
     output logic [SLIP_W-1:0] o_ev_slips
 );
 
+  // window geometry, in lanes around the beat
+  localparam int CENTER = 3;
+  localparam int TERMS = 2 * L_MAX + 1;
+  localparam int BACK = L_MAX - CENTER;
+  localparam int AHEAD = L_MAX + CENTER - GROUP + 1;
+  localparam int SPAN = BACK + LANES + AHEAD;
+
+  // pipeline, in cycles from the input
+  localparam int ITERS_PER_STAGE = 2;
+  localparam int POW_LAT = 2;
+  localparam int WSUM_LAT = 2;
+  localparam int CORDIC_LAT = 1 + CPE_ITERS / ITERS_PER_STAGE;
+  localparam int TRACK_LAT = 3;
+  localparam int LUT_LAT = 1;
+  localparam int ROT_LAT = 2;
+  localparam int WIN_AT = POW_LAT + 1;
+  localparam int TRACK_AT = WIN_AT + WSUM_LAT + CORDIC_LAT;
+  localparam int SLIP_AT = TRACK_AT + 1;
+  localparam int DATA_AT = TRACK_AT + TRACK_LAT + LUT_LAT;
+  localparam int LAT = DATA_AT + ROT_LAT;
+
+  localparam int SLIP_SUM_W = $clog2(2 * GROUPS + 1);
+
+  typedef struct packed {
+    logic [L_W-1:0]        l;
+    logic [LANE_CNT_W-1:0] count;
+    logic                  last;
+    logic                  first;
+  } ctl_t;
+
+  typedef struct packed {
+    pipe_side_t side;
+    beat_t      data;
+  } store_t;
+
+  function automatic logic [LANE_CNT_W-1:0] lane_count(input logic last,
+                                                       input logic [LANE_CNT_W-1:0] lanes);
+    if (!last || lanes == '0 || lanes > LANE_CNT_W'(LANES)) begin
+      return LANE_CNT_W'(LANES);
+    end
+    return lanes;
+  endfunction
+
+  logic        [       L_W-1:0]                l_r;
+  ctl_t                                        in_ctl;
+  beat_t                                       in_masked;
+  logic        [       LAT-1:0]                valid_r;
+  ctl_t                                        ctl_r       [              LAT];
+
+  zlanes_t                                     z_new_x;
+  zlanes_t                                     z_new_y;
+  zlanes_t                                     z_cur_x_r;
+  zlanes_t                                     z_cur_y_r;
+  zc_t         [      BACK-1:0]                z_prev_x_r;
+  zc_t         [      BACK-1:0]                z_prev_y_r;
+  zc_t         [      SPAN-1:0]                span_x;
+  zc_t         [      SPAN-1:0]                span_y;
+  ctl_t                                        win_cur;
+  logic        [LANE_CNT_W-1:0]                prev_count;
+  logic        [LANE_CNT_W-1:0]                next_count;
+  logic                                        prev_ok;
+  logic                                        next_ok;
+  logic        [      SPAN-1:0]                span_valid;
+  logic        [     TERMS-1:0]                in_window;
+
+  logic signed [    GROUPS-1:0][   WSUM_W-1:0] neg_re_x;
+  logic signed [    GROUPS-1:0][   WSUM_W-1:0] neg_im_x;
+  logic signed [    GROUPS-1:0][   WSUM_W-1:0] neg_re_y;
+  logic signed [    GROUPS-1:0][   WSUM_W-1:0] neg_im_y;
+  logic        [    GROUPS-1:0][     PA_W-1:0] theta4_x;
+  logic        [    GROUPS-1:0][     PA_W-1:0] theta4_y;
+  logic        [    GROUPS-1:0]                group_valid;
+  logic        [    GROUPS-1:0]                slip_x;
+  logic        [    GROUPS-1:0]                slip_y;
+  logic        [    GROUPS-1:0][LUT_IDX_W-1:0] index_x;
+  logic        [    GROUPS-1:0][LUT_IDX_W-1:0] index_y;
+  logic        [    GROUPS-1:0][    LUT_W-1:0] cos_x;
+  logic        [    GROUPS-1:0][    LUT_W-1:0] sin_x;
+  logic        [    GROUPS-1:0][    LUT_W-1:0] cos_y;
+  logic        [    GROUPS-1:0][    LUT_W-1:0] sin_y;
+
+  logic        [SLIP_SUM_W-1:0]                beat_slips;
+  logic        [    SLIP_W-1:0]                burst_slips;
+  logic        [    SLIP_W-1:0]                slips_r;
+  logic        [    SLIP_W-1:0]                slips_q     [DATA_AT-SLIP_AT+1];
+
+  store_t                                      store_in;
+  store_t                                      store_out;
+  pipe_side_t                                  side_r;
+  pipe_side_t                                  side_out_r;
+
+  // burst settings at the first beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      l_r <= L_W'(L_RESET);
+    end else if (i_valid && i_side.side.first) begin
+      l_r <= i_cpe_l;
+    end
+  end
+
+  assign in_ctl.first = i_side.side.first;
+  assign in_ctl.last  = i_side.side.last;
+  assign in_ctl.count = lane_count(i_side.side.last, i_side.side.lanes);
+  assign in_ctl.l     = i_side.side.first ? i_cpe_l : l_r;
+
+  always_comb begin
+    in_masked = i_data;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane >= int'(in_ctl.count)) begin
+        in_masked.x[lane] = '0;
+        in_masked.y[lane] = '0;
+      end
+    end
+  end
+
+  // control pipeline
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[LAT-2:0], i_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ctl_r[0] <= in_ctl;
+    for (int stage = 1; stage < LAT; stage++) begin
+      ctl_r[stage] <= ctl_r[stage-1];
+    end
+  end
+
+  // fourth powers
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_pow
+    bcr_cpe_pow4 u_pow_x (
+        .i_clk(i_clk),
+        .i_sym(in_masked.x[lane]),
+        .o_z  (z_new_x[lane])
+    );
+
+    bcr_cpe_pow4 u_pow_y (
+        .i_clk(i_clk),
+        .i_sym(in_masked.y[lane]),
+        .o_z  (z_new_y[lane])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    z_cur_x_r  <= z_new_x;
+    z_cur_y_r  <= z_new_y;
+    z_prev_x_r <= z_cur_x_r[LANES-1-:BACK];
+    z_prev_y_r <= z_cur_y_r[LANES-1-:BACK];
+  end
+
+  // previous, current and next beat of the same burst
+  assign win_cur    = ctl_r[WIN_AT-1];
+  assign prev_count = ctl_r[WIN_AT].count;
+  assign next_count = ctl_r[WIN_AT-2].count;
+  assign prev_ok    = !win_cur.first && valid_r[WIN_AT] && !ctl_r[WIN_AT].last;
+  assign next_ok    = !win_cur.last && valid_r[WIN_AT-2] && !ctl_r[WIN_AT-2].first;
+
+  assign span_x   = {z_new_x[AHEAD-1:0], z_cur_x_r, z_prev_x_r};
+  assign span_y   = {z_new_y[AHEAD-1:0], z_cur_y_r, z_prev_y_r};
+
+  always_comb begin
+    for (int pos = 0; pos < BACK; pos++) begin
+      span_valid[pos] = prev_ok && (LANES - BACK + pos < int'(prev_count));
+    end
+    for (int pos = 0; pos < LANES; pos++) begin
+      span_valid[BACK+pos] = (pos < int'(win_cur.count));
+    end
+    for (int pos = 0; pos < AHEAD; pos++) begin
+      span_valid[BACK+LANES+pos] = next_ok && (pos < int'(next_count));
+    end
+    for (int term = 0; term < TERMS; term++) begin
+      in_window[term] = (term >= L_MAX - int'(win_cur.l)) && (term <= L_MAX + int'(win_cur.l));
+    end
+  end
+
+  // window sums, angles and tracks per group
+  for (genvar group = 0; group < GROUPS; group++) begin : g_group
+    localparam int FIRST_POS = GROUP * group;
+
+    bcr_cpe_wsum u_wsum_x (
+        .i_clk   (i_clk),
+        .i_z     (span_x[FIRST_POS+:TERMS]),
+        .i_take  (span_valid[FIRST_POS+:TERMS] & in_window),
+        .o_neg_re(neg_re_x[group]),
+        .o_neg_im(neg_im_x[group])
+    );
+
+    bcr_cpe_wsum u_wsum_y (
+        .i_clk   (i_clk),
+        .i_z     (span_y[FIRST_POS+:TERMS]),
+        .i_take  (span_valid[FIRST_POS+:TERMS] & in_window),
+        .o_neg_re(neg_re_y[group]),
+        .o_neg_im(neg_im_y[group])
+    );
+
+    bcr_cpe_cordic #(
+        .ITERS_PER_STAGE(ITERS_PER_STAGE)
+    ) u_cordic_x (
+        .i_clk  (i_clk),
+        .i_x    (neg_re_x[group]),
+        .i_y    (neg_im_x[group]),
+        .o_angle(theta4_x[group])
+    );
+
+    bcr_cpe_cordic #(
+        .ITERS_PER_STAGE(ITERS_PER_STAGE)
+    ) u_cordic_y (
+        .i_clk  (i_clk),
+        .i_x    (neg_re_y[group]),
+        .i_y    (neg_im_y[group]),
+        .o_angle(theta4_y[group])
+    );
+
+    assign group_valid[group] = (GROUP * group < int'(ctl_r[TRACK_AT-1].count));
+  end
+
+  bcr_cpe_track u_track_x (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (valid_r[TRACK_AT-1]),
+      .i_first      (ctl_r[TRACK_AT-1].first),
+      .i_group_valid(group_valid),
+      .i_theta4     (theta4_x),
+      .o_slip       (slip_x),
+      .o_index      (index_x)
+  );
+
+  bcr_cpe_track u_track_y (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (valid_r[TRACK_AT-1]),
+      .i_first      (ctl_r[TRACK_AT-1].first),
+      .i_group_valid(group_valid),
+      .i_theta4     (theta4_y),
+      .o_slip       (slip_y),
+      .o_index      (index_y)
+  );
+
+  // slip count of the burst, saturating
+  always_comb begin
+    logic [SLIP_W:0] total;
+    beat_slips = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      beat_slips = beat_slips + SLIP_SUM_W'(slip_x[group]) + SLIP_SUM_W'(slip_y[group]);
+    end
+    total = (ctl_r[SLIP_AT-1].first ? '0 : {1'b0, slips_r}) + (SLIP_W + 1)'(beat_slips);
+    burst_slips = total[SLIP_W] ? '1 : total[SLIP_W-1:0];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slips_r <= '0;
+    end else if (valid_r[SLIP_AT-1]) begin
+      slips_r <= burst_slips;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    slips_q[0] <= burst_slips;
+    for (int stage = 1; stage <= DATA_AT - SLIP_AT; stage++) begin
+      slips_q[stage] <= slips_q[stage-1];
+    end
+  end
+
+  // symbols and sideband wait in the delay store
+  assign store_in.data = in_masked;
+  assign store_in.side = i_side;
+
+  bcr_cpe_delay #(
+      .WIDTH($bits(store_t)),
+      .DELAY(DATA_AT)
+  ) u_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .i_data (store_in),
+      .i_read (valid_r[DATA_AT-2]),
+      .o_data (store_out)
+  );
+
+  // derotation by the track
+  for (genvar group = 0; group < GROUPS; group++) begin : g_lut
+    bcr_nco_lut u_lut_x (
+        .i_clk(i_clk),
+        .i_idx(index_x[group]),
+        .o_cos(cos_x[group]),
+        .o_sin(sin_x[group])
+    );
+
+    bcr_nco_lut u_lut_y (
+        .i_clk(i_clk),
+        .i_idx(index_y[group]),
+        .o_cos(cos_y[group]),
+        .o_sin(sin_y[group])
+    );
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_rot
+    bcr_nco_rot u_rot_x (
+        .i_clk(i_clk),
+        .i_sym(store_out.data.x[lane]),
+        .i_cos(cos_x[lane/GROUP]),
+        .i_sin(sin_x[lane/GROUP]),
+        .o_sym(o_data.x[lane])
+    );
+
+    bcr_nco_rot u_rot_y (
+        .i_clk(i_clk),
+        .i_sym(store_out.data.y[lane]),
+        .i_cos(cos_y[lane/GROUP]),
+        .i_sin(sin_y[lane/GROUP]),
+        .o_sym(o_data.y[lane])
+    );
+  end
+
+  // sideband with the slip count on the last beat
+  always_ff @(posedge i_clk) begin
+    side_r     <= store_out.side;
+    side_out_r <= side_r;
+    if (side_r.side.last) begin
+      side_out_r.rec.slips <= slips_q[DATA_AT-SLIP_AT];
+    end
+  end
+
+  assign o_valid          = valid_r[LAT-1];
+  assign o_side           = side_out_r;
+  assign o_ev_slips_valid = o_valid && o_side.side.last;
+  assign o_ev_slips       = o_side.rec.slips;
+
+  // checks
+  initial begin
+    assert (BACK <= LANES && AHEAD <= LANES && LANES % GROUP == 0)
+    else $error("bcr_cpe: the window must reach no further than one beat each way");
+    assert (L_MAX - CENTER >= 0 && TRACK_W - LUT_IDX_W >= 1)
+    else $error("bcr_cpe: bad window or track widths");
+  end
+
+`ifndef SYNTHESIS
+  // kept out of synthesis and formal reads, which take no property syntax
+  logic [       LAT-1:0] chk_valid_r;
+  logic [LANE_CNT_W-1:0] chk_out_count;
+
+  assign chk_out_count = lane_count(o_side.side.last, o_side.side.lanes);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_valid_r <= '0;
+    end else begin
+      chk_valid_r <= {chk_valid_r[LAT-2:0], i_valid};
+    end
+  end
+
+  property p_latency;
+    @(posedge i_clk) disable iff (!i_rst_n) o_valid == chk_valid_r[LAT-1];
+  endproperty
+
+  property p_next_beat_follows;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && !i_side.side.last |=> i_valid && !i_side.side.first;
+  endproperty
+
+  property p_l_range;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_side.side.first |-> i_cpe_l >= L_W'(L_MIN) && i_cpe_l <= L_W'(L_MAX);
+  endproperty
+
+  a_latency :
+  assert property (p_latency);
+  a_next_beat_follows :
+  assert property (p_next_beat_follows);
+  a_l_range :
+  assert property (p_l_range);
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_mask_check
+    a_masked_zero :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && lane >= int'(chk_out_count) |-> o_data.x[lane] == '0 && o_data.y[lane] == '0);
+  end
+`endif
+
 endmodule

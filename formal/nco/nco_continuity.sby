@@ -1,0 +1,32 @@
+[tasks]
+lanes8 prove
+lanes16 prove
+bmc8 bmc
+cover8 cover
+
+[options]
+prove: mode prove
+prove: depth 2
+bmc: mode bmc
+bmc: depth 10
+cover: mode cover
+cover: depth 8
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+lanes8: read_slang -DBCR_LANES=8 bcr_pkg.sv bcr_sincos_pkg.sv bcr_nco_lut.sv bcr_nco_rot.sv bcr_nco_phase.sv bcr_nco.sv bcr_nco_formal.sv --top bcr_nco_formal
+lanes16: read_slang -DBCR_LANES=16 bcr_pkg.sv bcr_sincos_pkg.sv bcr_nco_lut.sv bcr_nco_rot.sv bcr_nco_phase.sv bcr_nco.sv bcr_nco_formal.sv --top bcr_nco_formal
+bmc8: read_slang -DBCR_LANES=8 bcr_pkg.sv bcr_sincos_pkg.sv bcr_nco_lut.sv bcr_nco_rot.sv bcr_nco_phase.sv bcr_nco.sv bcr_nco_formal.sv --top bcr_nco_formal
+cover8: read_slang -DBCR_LANES=8 bcr_pkg.sv bcr_sincos_pkg.sv bcr_nco_lut.sv bcr_nco_rot.sv bcr_nco_phase.sv bcr_nco.sv bcr_nco_formal.sv --top bcr_nco_formal
+prep -top bcr_nco_formal
+
+[files]
+rtl/bcr_pkg.sv
+rtl/bcr_sincos_pkg.sv
+rtl/bcr_nco_lut.sv
+rtl/bcr_nco_rot.sv
+rtl/bcr_nco_phase.sv
+rtl/bcr_nco.sv
+formal/nco/bcr_nco_formal.sv
