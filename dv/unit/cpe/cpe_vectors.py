@@ -128,6 +128,9 @@ def make_symbols(rng, kind, length):
             phase[position:] += np.deg2rad(rng.choice([-1, 1]) * rng.uniform(38, 44))
     received = symbols * np.exp(1j * phase)
     received += sigma * (rng.standard_normal(length) + 1j * rng.standard_normal(length))
+    if kind == "lead":
+        # the first groups see only zeros, so their window sum is exactly zero
+        received[:rng.integers(CENTER + L_MAX + 1, 3 * GROUP + 1)] = 0
     limit = (1 << (SYM_W - 1))
     re = np.clip(np.round(received.real), -limit, limit - 1).astype(np.int64)
     im = np.clip(np.round(received.imag), -limit, limit - 1).astype(np.int64)
@@ -153,6 +156,7 @@ MIXES = {
     "jump": ["jump"],
     "mixed": ["static", "noisy", "drift", "zero", "full", "jump"],
     "saturate": ["flip"],
+    "lead": ["lead"],
 }
 
 
