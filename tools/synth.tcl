@@ -1,0 +1,229 @@
+# gatesyn tools/synth.tcl, with its settings in the environment (tools/flow.mk)
+
+proc setting {name} {
+    global env
+    if {![info exists env($name)] || [string trim $env($name)] eq ""} {
+        error "synthesis setting $name is empty"
+    }
+    return [string trim $env($name)]
+}
+
+proc fail {message} {
+    puts "synth: FAIL: $message"
+    exit 1
+}
+
+# file list: one path a line, // comments
+proc read_file_list {path} {
+    set sources {}
+    set channel [open $path r]
+    set number 0
+    while {[gets $channel line] >= 0} {
+        incr number
+        regsub {//.*$} $line {} line
+        set line [string trim $line]
+        if {$line eq ""} {
+            continue
+        }
+        if {[string match {[-+]*} $line] || [llength $line] != 1} {
+            close $channel
+            error "$path:$number: only plain source paths are read here: $line"
+        }
+        if {![file isfile $line]} {
+            close $channel
+            error "$path:$number: no such source: $line"
+        }
+        lappend sources $line
+    }
+    close $channel
+    if {[llength $sources] == 0} {
+        error "$path lists no sources"
+    }
+    return $sources
+}
+
+proc read_text {path} {
+    if {![file isfile $path]} {
+        fail "report $path was not written"
+    }
+    set channel [open $path r]
+    set text [read $channel]
+    close $channel
+    return $text
+}
+
+set top [setting SYNTH_TOP]
+set file_list [setting SYNTH_FILES]
+set sdc [setting SYNTH_SDC]
+set reset [setting SYNTH_RESET]
+set out [setting SYNTH_OUT]
+set units [setting SYNTH_UNITS]
+set cell_libs [setting SYNTH_CELL_LIBS]
+set macro_libs [setting SYNTH_MACRO_LIBS]
+set dont_use [setting SYNTH_DONT_USE]
+set threads [setting SYNTH_THREADS]
+
+file mkdir $out
+foreach stale [glob -nocomplain -directory $out *.txt *.v *.rst] {
+    file delete $stale
+}
+
+# libraries: the cells first, since the first sets the units
+foreach lib [concat $cell_libs $macro_libs] {
+    if {![file isfile $lib]} {
+        fail "no such library: $lib"
+    }
+}
+read_liberty {*}$cell_libs
+read_liberty {*}$macro_libs
+set_dont_use $dont_use
+
+# design
+read_rtl -top $top {*}[read_file_list $file_list]
+set_keep_hierarchy $units
+set_design_rules -same_polarity
+set_reset_inputs $reset
+set_thread_count $threads
+
+# Buffer trees to register and macro data pins are built here rather than left
+# to placement, so that the netlist's own timing counts their delay.
+set_layout_estimate -figures {pin_trees 4}
+
+read_sdc $sdc
+
+# kept instances are gone from queries once synthesized
+array set unit_of {}
+foreach cell [get_cells -filter "is_hierarchical == true" *] {
+    set unit [get_property $cell ref_name]
+    if {$unit in $units} {
+        if {[info exists unit_seen($unit)]} {
+            fail "$unit is placed more than once"
+        }
+        set unit_seen($unit) 1
+        set unit_of([get_full_name $cell]) $unit
+    }
+}
+foreach unit $units {
+    if {![info exists unit_seen($unit)]} {
+        fail "$top has no instance of $unit"
+    }
+}
+
+synthesize
+
+# reports
+report_results > $out/results.txt
+report_cell_usage > $out/cells.txt
+report_estimate > $out/estimate.txt
+report_check_types > $out/design_rules.txt
+report_checks -path_count 20 > $out/paths.txt
+
+# endpoints by unit, from the instance path of each data pin
+array set endpoints {}
+foreach pin [all_registers -data_pins] {
+    set name [get_full_name $pin]
+    set owner top
+    set slash [string first / $name]
+    if {$slash > 0} {
+        set head [string range $name 0 [expr {$slash - 1}]]
+        if {[info exists unit_of($head)]} {
+            set owner $unit_of($head)
+        }
+    }
+    lappend endpoints($owner) $pin
+}
+foreach output [all_outputs] {
+    lappend endpoints(top) $output
+}
+
+foreach unit [concat $units top] {
+    set report $out/paths_$unit.txt
+    if {![info exists endpoints($unit)]} {
+        fail "no timed endpoint in $unit"
+    }
+    report_checks -to $endpoints($unit) -path_count 3 > $report
+    report_checks -to $endpoints($unit) -slack_max 0 -group_path_count 100000 -format end >> $report
+}
+
+write_netlist $out/$top.v
+
+# summary, read back from the reports
+proc module_section {text module} {
+    set pattern "=== $module ===\n(.*?)Chip area for module '\\\\?$module': (\[0-9.\]+)\n"
+    if {![regexp $pattern $text -> body area]} {
+        fail "cells.txt has no section for $module"
+    }
+    if {![regexp {\n\s*(\d+)\s+[0-9.]+\s+cells\n} "\n$body" -> cells]} {
+        fail "cells.txt gives no cell count for $module"
+    }
+    set macros 0
+    foreach {-> count} [regexp -all -inline {\n\s*(\d+)\s+[0-9.]+\s+fake[a-z0-9_]+\n} "\n$body\n"] {
+        incr macros $count
+    }
+    return [list [expr {$cells - $macros}] $macros $area]
+}
+
+proc worst_endpoint {text unit} {
+    if {![regexp {Endpoint (\S+), slack ([-0-9.]+)\nStartpoint (\S+),} $text -> end slack start]} {
+        fail "paths_$unit.txt has no timed path"
+    }
+    return [list $slack $start $end]
+}
+
+set cell_text [read_text $out/cells.txt]
+set results_text [read_text $out/results.txt]
+if {![regexp {\nworst slack ([-0-9.]+)} "\n$results_text" -> design_slack]} {
+    fail "results.txt gives no worst slack"
+}
+if {![regexp {\ncells (\d+)} "\n$results_text" -> design_cells]} {
+    fail "results.txt gives no cell count"
+}
+if {![regexp {\narea ([0-9.]+)} "\n$results_text" -> design_area]} {
+    fail "results.txt gives no area"
+}
+set estimate_text [read_text $out/estimate.txt]
+set estimate_slack ""
+foreach {-> slack} [regexp -all -inline {\nPath from [^\n]*, slack ([-0-9.]+)\n} "\n$estimate_text"] {
+    if {$estimate_slack eq "" || $slack < $estimate_slack} {
+        set estimate_slack $slack
+    }
+}
+if {$estimate_slack eq ""} {
+    fail "estimate.txt gives no path"
+}
+
+set rows {}
+set failing 0
+foreach unit [concat $units top] {
+    if {$unit eq "top"} {
+        lassign [module_section $cell_text $top] cells macros area
+    } else {
+        lassign [module_section $cell_text $unit] cells macros area
+    }
+    set text [read_text $out/paths_$unit.txt]
+    lassign [worst_endpoint $text $unit] slack start end
+    set violations [regexp -all {\nEndpoint [^\n]*, slack -[0-9.]+, from } "\n$text"]
+    if {$slack < 0} {
+        incr failing
+    }
+    lappend rows [list $unit $cells $macros $area $slack $violations $start $end]
+}
+
+set summary [open $out/summary.txt w]
+puts $summary [format "%-12s %8s %7s %11s %11s %9s  %s" unit cells macros area slack failing "worst path"]
+foreach row $rows {
+    lassign $row unit cells macros area slack violations start end
+    puts $summary [format "%-12s %8d %7d %11.1f %11.1f %9d  %s -> %s" \
+        $unit $cells $macros $area $slack $violations $start $end]
+}
+puts $summary ""
+puts $summary [format "design: %d cells, area %.1f um2" $design_cells $design_area]
+puts $summary [format "netlist timing worst slack: %.1f ps (ideal clock, wires by fan-out)" $design_slack]
+puts $summary [format "layout estimate worst slack: %.1f ps" $estimate_slack]
+close $summary
+puts [read_text $out/summary.txt]
+
+if {$design_slack < 0 || $estimate_slack < 0 || $failing > 0} {
+    fail "negative setup slack; see $out/summary.txt and $out/paths_*.txt"
+}
+puts "synth: PASS"
