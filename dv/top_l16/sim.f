@@ -1,0 +1,5 @@
+-f rtl/bcr_l16.f
+-f dv/models/models.f
+dv/top/tb_pkg.sv
+dv/top/tb_port_checks.sv
+dv/top/tb_top.sv
