@@ -8,8 +8,8 @@ failing case found, its severity, the change made and the test or run that
 covers it. A later reading of the plan and the requirements added DR-15 to
 DR-17.
 
-A covering test is named as ``<test directory>/<test>`` and runs under
-``make test``. A row whose test is not yet in the suite says so.
+A covering test is named as ``<test directory>/<test>``, relative to ``dv``,
+and runs under ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -29,7 +29,7 @@ A covering test is named as ``<test directory>/<test>`` and runs under
        framing error and its burst is discarded. The queues hold 64 entries,
        every entry carries the burst sequence number, bcr_nco checks it at
        every pop and every queue has overflow assertions.
-     - not yet in the suite
+     - top/framing, unit/ingress/directed, unit/egress/onebeat_s15
    * - DR-02
      - One-beat bursts every three cycles with ``tready`` low for 250 cycles.
        A sync-decision queue emptied on the read side overflowed, and later
@@ -37,7 +37,7 @@ A covering test is named as ``<test directory>/<test>`` and runs under
      - serious
      - bcr_egress stores each decision in its burst's record slot as it
        arrives and discards the decision of a burst that kept no beat.
-     - not yet in the suite
+     - unit/egress/onebeat_s15, top/overrun
    * - DR-03
      - N = 256, M = 2, four-beat bursts every six cycles. Four windows were in
        the solver at once and one-beat windows produced lag sums faster than
@@ -45,7 +45,7 @@ A covering test is named as ``<test directory>/<test>`` and runs under
      - serious
      - bcr_solve has two contexts, a job starts only when one is free, a pass
        lasts at least six cycles and a job checks its deadline when it starts.
-     - not yet in the suite
+     - unit/xcorr/sched, unit/solve/b2b_1, top/busy
    * - DR-04
      - N = 512, M = 16, a 16-beat burst followed by four more 16-beat bursts
        from new lasers. With one window store three of every four bursts fell
@@ -53,7 +53,7 @@ A covering test is named as ``<test directory>/<test>`` and runs under
      - serious
      - Two window slots and a job queue, so one short burst between long
        ones costs no estimate. The sustained rate is a stated limitation.
-     - not yet in the suite
+     - top/busy
    * - DR-05
      - 6 dB signal against noise judged by the ratio of lag 1 alone. Any
        threshold that rejects 98% of noise at N = 256 rejects about half the
@@ -62,7 +62,7 @@ A covering test is named as ``<test directory>/<test>`` and runs under
      - The quality metric averages the coherence ratio over all M lags. The
        threshold product is formed after the first pass, so only an add and a
        compare follow the last CORDIC.
-     - not yet in the suite
+     - top/noise_zero, top/accuracy
    * - DR-06
      - Noiseless QPSK at (+-1 +-j)/sqrt(2). ``arg(sum y^4)/4`` is 1/8 turn, the
        CPE puts every symbol on an axis and the sync word cannot choose
@@ -70,7 +70,7 @@ A covering test is named as ``<test directory>/<test>`` and runs under
      - serious
      - The group phase is ``angle(-S)/4``. The specification fixes the
        constellation and the sync-word bit mapping.
-     - not yet in the suite
+     - unit/cpe/static, top/smoke
    * - DR-07
      - A burst from source 3 followed by one from source 7. No output field
        named the source or the burst, so the burst tag of each symbol could
@@ -78,7 +78,7 @@ A covering test is named as ``<test directory>/<test>`` and runs under
      - serious
      - Every output beat carries the source ID, sequence number and
        first-beat flag, and the record carries the source ID.
-     - not yet in the suite
+     - top/back_to_back and the port tracker of every top-level test
    * - DR-08
      - The correlator's multiply, 128-lane tree and accumulate were budgeted
        at 4 cycles. With carry-propagate adders at 1.1 ns per level they take
@@ -87,7 +87,7 @@ A covering test is named as ``<test directory>/<test>`` and runs under
      - A carry-save reduction of partial products and lanes with one
        carry-propagate add per beat, and a CORDIC of two iterations per
        cycle. The back end has 18 cycles, 78 beats in all.
-     - not yet in the suite
+     - top/latency, unit/xcorr/latency
    * - DR-09
      - 16-lane build with S = 15. The sync word ends at beat 63, and the head
        of a burst waits for it in a 64-beat buffer, so bursts are dropped with
@@ -96,7 +96,7 @@ A covering test is named as ``<test directory>/<test>`` and runs under
      - bcr_pkg derives the buffer depth from S_MAX, LANES, the sync latency,
        32 beats of stall and the read pipeline (128 at 16 lanes), with an
        elaboration check in bcr_top.
-     - not yet in the suite
+     - top_l16/stall32, unit/egress/l16/stall32_s15
    * - DR-10
      - The sync word is written as four registers over eight or more cycles.
        A burst starting between the writes correlates against half an old and
@@ -104,12 +104,12 @@ A covering test is named as ``<test directory>/<test>`` and runs under
      - minor
      - The four registers are staged and take effect together when the last
        one is written.
-     - not yet in the suite
+     - top/sync_staged
    * - DR-11
      - An all-zero burst compared 0 < 0 and reported the sync word found.
      - minor
      - The word is absent when the best value is at or under the limit.
-     - not yet in the suite
+     - unit/sync/zero, top/noise_zero
    * - DR-12
      - Slips counted as a step close to a quarter turn never fire after a
        correct unwrap, and fire on normal drift if applied to principal
@@ -117,7 +117,7 @@ A covering test is named as ``<test directory>/<test>`` and runs under
      - minor
      - The track is kept modulo one carrier turn, and a slip is suspected when
        a wrapped fourth-power step exceeds 3/8 turn.
-     - not yet in the suite
+     - unit/cpe/jump, unit/cpe/saturate
    * - DR-13
      - The 80-beat target was measured to the result push, while the fixed
        delay line puts the burst's first derotated symbol 153 beats after the
@@ -125,7 +125,7 @@ A covering test is named as ``<test directory>/<test>`` and runs under
      - minor
      - The specification defines the point of application as the result in
        the NCO's queue and states the end-to-end latency separately.
-     - not yet in the suite
+     - top/latency
    * - DR-14
      - Gaussian noise at full scale, clipped to 10 bits, puts every sample on
        a corner. The fourth power is coherent and the quality metric passes
@@ -133,7 +133,7 @@ A covering test is named as ``<test directory>/<test>`` and runs under
      - minor
      - No change to the metric. The specification lists the limitation and
        states the noise level of the robustness test.
-     - not yet in the suite
+     - top/noise_zero at the stated noise level; the clipped case itself is a stated limitation and is not asserted
    * - DR-15
      - Sync offset 0, output stalled with burst A's last beat in the reserved
        entry. Burst B loses its first 20 beats, so it had no record slot and
@@ -144,7 +144,7 @@ A covering test is named as ``<test directory>/<test>`` and runs under
        whether or not the beat is kept, stores the decision there and frees
        the slot at the last beat if no beat was kept. B comes out shortened
        and marked bad.
-     - not yet in the suite
+     - top/drop_first, unit/egress/drop20
    * - DR-16
      - N = 512, M = 16, a 40-symbol noise burst. Its window holds more than 2M
        symbols, and the noise coherence ratio of a short window is about 0.09,
@@ -154,7 +154,7 @@ A covering test is named as ``<test directory>/<test>`` and runs under
      - A window of fewer than 256 symbols, the shortest window the
        configuration allows, falls back with reason short, as does a window
        of 2M symbols or fewer.
-     - not yet in the suite
+     - top/short_noise
    * - DR-17
      - A burst ends with 20 valid lanes in its last beat. The output carried
        no lane count, so the receiver could not tell the 20 symbols from the
@@ -162,4 +162,4 @@ A covering test is named as ``<test directory>/<test>`` and runs under
      - serious
      - Every output beat carries its valid-lane count in ``tuser``, and unused
        lanes are zero.
-     - not yet in the suite
+     - top/partial_lanes

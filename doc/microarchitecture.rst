@@ -117,6 +117,60 @@ N = 1024 and M = 16. bcr_pkg derives it as
 ``ceil(M_MAX/2) * max(N_MAX/LANES, 6) + 32`` and bcr_top checks it at
 elaboration.
 
+Pipelines
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - latency in cycles
+     - structure
+   * - bcr_ingress
+     - 2 to the tap, DELAY_BEATS to the delay-line output
+     - input register with the framing decision, look-ahead register that
+       decides the last beat, delay-line write register, RAM of
+       DELAY_BEATS - 4 words, output register
+   * - bcr_pow4
+     - 2 to the fourth powers, 3 more for C(0)
+     - first squaring, second squaring with the window-store write, two
+       reduction stages and the C(0) accumulator
+   * - bcr_xcorr
+     - 4 from a pass's last operand to its lag pair
+     - lag selection and partial products with nine compressor levels, six
+       levels, three levels, one carry-propagate add into the accumulator
+   * - bcr_solve
+     - 14 from the last lag pair to the push
+     - normalization, eight CORDIC stages of two iterations, unwrap,
+       least-squares sum and scale, a radix-16 quotient for the quality
+       ratio, reliability and table access
+   * - bcr_nco
+     - 5
+     - step and base accumulator, lane phases, lookup, two derotation stages
+   * - bcr_cpe
+     - 18
+     - fourth power, wait for the next beat, window sum, seven CORDIC stages,
+       three track stages, lookup, two derotation stages; the beats wait in
+       a 32-word RAM
+   * - bcr_sync
+     - 1 for the beats, 4 more for the decision
+     - per-lane correlation terms, two reduction stages, decision
+   * - bcr_egress
+     - 3 with no hold
+     - buffer write, read, rotation and output register; a burst's head
+       waits for its decision
+
+With ``tready`` high, a burst's first output beat leaves
+``DELAY_BEATS + (S + 1) * 64/LANES + 30`` cycles after its first input beat
+(191 at production with S = 0). This figure is added up from the unit
+latencies above. The top-level tests check the looser bound of the
+specification on every burst.
+
+The estimator's context in bcr_solve is released with a job's last lag pair,
+because the pass pipeline carries everything the job still needs. A waiting
+job in bcr_xcorr is dropped as soon as starting it would miss its deadline,
+so its slot frees early.
+
 Memories
 --------
 
@@ -129,16 +183,24 @@ Memories
      - implementation
    * - delay line
      - bcr_ingress
-     - 160 x (2,560 + sideband)
+     - 156 x 2,587 (valid, sideband, data)
      - bcr_ram_1r1w, register-file tiles
    * - window store
      - bcr_pow4
      - 2 x 16 x 3,072
      - bcr_ram_1r1w, register-file tiles
+   * - CPE delay
+     - bcr_cpe
+     - 32 x 2,678
+     - bcr_ram_1r1w, register-file tiles
    * - output buffer
      - bcr_egress
-     - 64 x (2,560 + sideband)
+     - 64 x 2,677 (data, sideband, record)
      - bcr_ram_1r1w, register-file tiles
+   * - descriptor and result queues
+     - bcr_solve
+     - 64 x 92 and smaller
+     - bcr_ram_1r1w, flops where the queue is small
    * - source table
      - bcr_solve
      - 256 x 32
@@ -151,8 +213,8 @@ read with one cycle of latency, and the read data holds until the next read. bcr
 the address being written is read in the same cycle, so the macro's own
 behavior in that case never shows. The output of bcr_ram_1p is undefined in
 the cycle after a write. The simulation models of the macros are in
-``dv/models``. The per-burst queues and record slots are small and use
-flops.
+``dv/models``. The record slots, the job-end queue and the other small
+tables use flops.
 
 Parameters
 ----------
