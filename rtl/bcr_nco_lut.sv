@@ -23,7 +23,7 @@ module bcr_nco_lut
   assign sin_mag  = LUT_W'(bcr_sincos_pkg::QSIN[offset]);
 
   always_comb begin
-    unique case (quadrant)
+    case (quadrant)
       2'd0: begin
         cos_nxt = cos_mag;
         sin_nxt = sin_mag;
