@@ -5,11 +5,11 @@ SIM ?= both
 TESTS ?=
 UNIT ?=
 
-.PHONY: all ci lint lint-unit test elab clean mutants synth
+.PHONY: all ci lint lint-unit test elab clean mutants synth coverage formal formal-full
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab coverage formal mutants
 
 include tools/flow.mk
 

@@ -2,16 +2,20 @@
 
 [tasks]
 lanes8
+lanes8_ci
 cover8
 
 [options]
 lanes8: mode bmc
 lanes8: depth 24
+lanes8_ci: mode bmc
+lanes8_ci: depth 16
 cover8: mode cover
 cover8: depth 24
 
 [engines]
 lanes8: abc bmc3
+lanes8_ci: abc bmc3
 cover8: smtbmc yices
 
 [script]
