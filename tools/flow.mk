@@ -40,8 +40,22 @@ lint-unit:
 	@test -n "$(UNIT)" || { echo "usage: make lint-unit UNIT=bcr_name [LINT_BUILD=prod]"; exit 2; }
 	@status=0; $(call lint_build,$(LINT_BUILD),$(UNIT)) exit $$status
 
+# the Verilator builds always carry line and branch coverage for make coverage
+COVERAGE ?= 1
+
 test:
-	python3 tools/run_tests.py --sim $(SIM) $(TESTS)
+	python3 tools/run_tests.py --sim $(SIM) $(if $(filter 1,$(COVERAGE)),--coverage) $(TESTS)
+
+# coverage of rtl/ from the coverage.dat of every Verilator test
+coverage:
+	python3 dv/coverage/report.py --min 90
+
+# proofs, the CI set and the full depths
+formal:
+	formal/run.sh ci
+
+formal-full:
+	formal/run.sh full
 
 elab:
 	$(GATESYN_ELAB) --top bcr_top -f $(FILES_prod)
@@ -67,5 +81,5 @@ synth:
 	SYNTH_TOP='$(SYNTH_TOP)' SYNTH_FILES='$(SYNTH_FILES)' SYNTH_SDC='$(SYNTH_SDC)' \
 	SYNTH_RESET='$(SYNTH_RESET)' SYNTH_OUT='$(SYNTH_OUT)' SYNTH_UNITS='$(SYNTH_UNITS)' \
 	SYNTH_CELL_LIBS='$(SYNTH_CELL_LIBS)' SYNTH_MACRO_LIBS='$(SYNTH_MACRO_LIBS)' \
-	SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_THREADS='$(SYNTH_THREADS)' \
+	SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_THREADS='$(SYNTH_THREADS)' SYNTH_MARGIN='$(SYNTH_MARGIN)' \
 	gatesyn tools/synth.tcl 2> $(SYNTH_OUT)/synth.log || { tail -n 20 $(SYNTH_OUT)/synth.log; exit 1; }

@@ -165,11 +165,13 @@ def run_step(command, log, deadline, env, shell=False):
     return f"exit {code}" if code else ""
 
 
-def build_verilator(directory, build, jobs, limit):
+def build_verilator(directory, build, jobs, limit, coverage):
     obj = BUILD_ROOT / "verilator" / directory / "obj.verilator"
     log = obj.parent / "build.log"
     command = ["verilator", *VERILATOR_FLAGS, "-f", sim_file(directory), "--top-module", "tb",
                "-Mdir", str(obj), "-o", "Vtb", "--build-jobs", str(jobs)]
+    if coverage:
+        command.append("--coverage-line")
     env = os.environ.copy()
 
     # every build compiles the same runtime library, which ccache then takes from the first
@@ -204,7 +206,7 @@ def simulator_command(test, sim, build_dir, cache):
                 command += ["--two-state-scope", scope]
         return command + plusargs
     binary = BUILD_ROOT / "verilator" / test.directory / "obj.verilator" / "Vtb"
-    command = [str(binary)]
+    command = [str(binary), f"+verilator+coverage+file+{build_dir / 'coverage.dat'}"]
     if rand_init is not None:
         command += ["+verilator+rand+reset+2", f"+verilator+seed+{rand_init}"]
     return command + plusargs
@@ -308,6 +310,8 @@ def main():
     parser.add_argument("--timeout", type=float, default=300.0, help="seconds a test")
     parser.add_argument("--build-timeout", type=float, default=900.0, help="seconds a build")
     parser.add_argument("--list", action="store_true", help="list the tests and stop")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build Verilator with line and branch coverage")
     parser.add_argument("--dv", type=Path, default=DV, help="folder searched for tests.txt")
     parser.add_argument("--build", type=Path, default=BUILD_ROOT, help="folder for the test builds")
     args = parser.parse_args()
@@ -336,7 +340,7 @@ def main():
         if "verilator" in sims:
             for directory in directories:
                 futures.append(pool.submit(build_verilator, directory, builds[directory],
-                                           build_jobs, args.build_timeout))
+                                           build_jobs, args.build_timeout, args.coverage))
 
         # the first poppy test of a directory fills its cache, the rest start from copies
         first = {}
