@@ -16,5 +16,12 @@ set_input_delay -min 0 -clock core_clk $data_inputs
 set_output_delay -max $port_delay -clock core_clk [all_outputs]
 set_output_delay -min 0 -clock core_clk [all_outputs]
 
-# i_rst_n has no port delay before placement, so its paths are not timed. The
-# reset net is unbuffered until then and its fan-out would set the worst slack.
+# i_rst_n is left without a port delay, so its paths are not timed until
+# placement builds the reset tree for timing.
+
+# design rules
+# Synthesis builds buffer trees only under limits on the design, so these are
+# given here to keep the netlist's own timing close to a repaired layout. The
+# transition limit is the cell library's own.
+set_max_fanout 12 [current_design]
+set_max_transition 320 [current_design]

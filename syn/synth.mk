@@ -21,5 +21,9 @@ SYNTH_MACRO_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,\
 	fakeregfile_128x64.lib \
 	fakeram7_256x32.lib)
 
-# the platform's own list: the smallest drives, scan flops and clock gates
+# the platform's own list
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# Synthesis aims this far (ps) inside the clock, because its netlist is timed
+# with wires by fan-out and without the sizing that layout adds.
+SYNTH_MARGIN := 200
