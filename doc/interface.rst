@@ -99,6 +99,29 @@ Ports
      - 1
      - level interrupt
 
+Port timing
+-----------
+
+Every port is timed against the rising edge of ``i_clk`` (2,083 ps). The
+figures assume a neighbour that launches from and captures into registers
+with a short wire between.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - maximum delay (ps)
+     - minimum delay (ps)
+   * - every input other than ``i_clk``, ``i_rst_n`` included
+     - 417
+     - 30
+   * - every output
+     - 417
+     - -30
+
+An input changes between 30 ps and 417 ps after the edge. An output must be
+valid 417 ps before the edge and must hold until 30 ps after it.
+
 Symbols and beats
 -----------------
 

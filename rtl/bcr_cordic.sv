@@ -1,13 +1,14 @@
 module bcr_cordic #(
-    parameter int                          WIDTH     = 22,
+    parameter int                          IN_W      = 22,
+    parameter int                          WIDTH     = IN_W,
     parameter int                          ITERS     = 16,
     parameter int                          ANG_W     = 24,
     parameter int                          PER_STAGE = 2,
     parameter logic [ITERS-1:0][ANG_W-1:0] ATAN      = '0
 ) (
     input  logic                    i_clk,
-    input  logic signed [WIDTH-1:0] i_x,
-    input  logic signed [WIDTH-1:0] i_y,
+    input  logic signed [ IN_W-1:0] i_x,
+    input  logic signed [ IN_W-1:0] i_y,
     output logic        [WIDTH-1:0] o_mag,
     output logic        [ANG_W-1:0] o_angle
 );
@@ -40,12 +41,12 @@ module bcr_cordic #(
   // left half plane folded onto the right
   always_ff @(posedge i_clk) begin
     if (i_x < 0) begin
-      stage_r[0].x <= -i_x;
-      stage_r[0].y <= -i_y;
+      stage_r[0].x <= -WIDTH'(i_x);
+      stage_r[0].y <= -WIDTH'(i_y);
       stage_r[0].a <= HALF_TURN;
     end else begin
-      stage_r[0].x <= i_x;
-      stage_r[0].y <= i_y;
+      stage_r[0].x <= WIDTH'(i_x);
+      stage_r[0].y <= WIDTH'(i_y);
       stage_r[0].a <= '0;
     end
   end
@@ -73,6 +74,8 @@ module bcr_cordic #(
   initial begin
     assert (STAGES * PER_STAGE == ITERS)
     else $error("bcr_cordic: PER_STAGE must divide ITERS");
+    assert (WIDTH >= IN_W)
+    else $error("bcr_cordic: WIDTH must hold the input");
   end
 
 endmodule

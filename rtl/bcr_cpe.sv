@@ -27,6 +27,10 @@ module bcr_cpe
 
   // pipeline, in cycles from the input
   localparam int ITERS_PER_STAGE = 2;
+
+  // the negation and the gain of about 1.65 on a vector of up to sqrt(2) full scale
+  localparam int VECTOR_W = WSUM_W + 2;
+  localparam cpe_atan_t CORDIC_ATAN = cpe_atan();
   localparam int POW_LAT = 2;
   localparam int WSUM_LAT = 2;
   localparam int CORDIC_LAT = 1 + CPE_ITERS / ITERS_PER_STAGE;
@@ -216,21 +220,33 @@ module bcr_cpe
         .o_neg_im(neg_im_y[group])
     );
 
-    bcr_cpe_cordic #(
-        .ITERS_PER_STAGE(ITERS_PER_STAGE)
+    bcr_cordic #(
+        .IN_W     (WSUM_W),
+        .WIDTH    (VECTOR_W),
+        .ITERS    (CPE_ITERS),
+        .ANG_W    (PA_W),
+        .PER_STAGE(ITERS_PER_STAGE),
+        .ATAN     (CORDIC_ATAN)
     ) u_cordic_x (
         .i_clk  (i_clk),
         .i_x    (neg_re_x[group]),
         .i_y    (neg_im_x[group]),
+        .o_mag  (),
         .o_angle(theta4_x[group])
     );
 
-    bcr_cpe_cordic #(
-        .ITERS_PER_STAGE(ITERS_PER_STAGE)
+    bcr_cordic #(
+        .IN_W     (WSUM_W),
+        .WIDTH    (VECTOR_W),
+        .ITERS    (CPE_ITERS),
+        .ANG_W    (PA_W),
+        .PER_STAGE(ITERS_PER_STAGE),
+        .ATAN     (CORDIC_ATAN)
     ) u_cordic_y (
         .i_clk  (i_clk),
         .i_x    (neg_re_y[group]),
         .i_y    (neg_im_y[group]),
+        .o_mag  (),
         .o_angle(theta4_y[group])
     );
 

@@ -31,8 +31,9 @@ module bcr_cpe_delay #(
   assign rd_addr = wr_addr_r - ADDR_W'(DELAY - 1);
 
   bcr_ram_1r1w #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .WIDTH (WIDTH),
+      .DEPTH (DEPTH),
+      .BYPASS(1'b0)
   ) u_ram (
       .i_clk  (i_clk),
       .i_we   (i_valid),

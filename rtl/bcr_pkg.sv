@@ -382,7 +382,7 @@ package bcr_pkg;
   };
 
   // cordic angle table of bcr_cpe, atan(2^-i) in 2^-PA_W turn
-  localparam logic [PA_W-1:0] CPE_ATAN_TABLE[12] = '{
+  localparam logic [PA_W-1:0] CPE_ATAN_TABLE[CPE_ITERS] = '{
       12'd512,
       12'd302,
       12'd160,
@@ -396,5 +396,15 @@ package bcr_pkg;
       12'd1,
       12'd0
   };
+
+  typedef logic [CPE_ITERS-1:0][PA_W-1:0] cpe_atan_t;
+
+  function automatic cpe_atan_t cpe_atan();
+    cpe_atan_t table_out;
+    for (int i = 0; i < CPE_ITERS; i++) begin
+      table_out[i] = CPE_ATAN_TABLE[i];
+    end
+    return table_out;
+  endfunction
 
 endpackage

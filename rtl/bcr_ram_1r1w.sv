@@ -1,7 +1,8 @@
 module bcr_ram_1r1w #(
     parameter int WIDTH  = 64,
     parameter int DEPTH  = 64,
-    parameter int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter bit BYPASS = 1'b1
 ) (
     input  logic              i_clk,
     input  logic              i_we,
@@ -27,19 +28,23 @@ module bcr_ram_1r1w #(
 
   logic [WIDTH-1:0] array_rdata;
 
-  // write-through bypass
-  logic             bypass_r;
-  logic [WIDTH-1:0] bypass_data_r;
+  // write-through bypass, left out where a read never meets the write
+  if (BYPASS) begin : g_bypass
+    logic             bypass_r;
+    logic [WIDTH-1:0] bypass_data_r;
 
-  // the output holds until the next read, bypass included
-  always_ff @(posedge i_clk) begin
-    if (i_re) begin
-      bypass_r <= i_we && (i_raddr == i_waddr);
-      bypass_data_r <= i_wdata;
+    // the output holds until the next read, bypass included
+    always_ff @(posedge i_clk) begin
+      if (i_re) begin
+        bypass_r <= i_we && (i_raddr == i_waddr);
+        bypass_data_r <= i_wdata;
+      end
     end
-  end
 
-  assign o_rdata = bypass_r ? bypass_data_r : array_rdata;
+    assign o_rdata = bypass_r ? bypass_data_r : array_rdata;
+  end else begin : g_direct
+    assign o_rdata = array_rdata;
+  end
 
   if (USE_FLOPS) begin : g_flops
     logic [WIDTH-1:0] mem_r[DEPTH];
@@ -142,6 +147,9 @@ module bcr_ram_1r1w #(
     if (i_re) begin
       assert (int'(i_raddr) < DEPTH);
     end
+    if (!BYPASS && i_we && i_re) begin
+      assert (i_raddr != i_waddr);
+    end
   end
 `else
   property p_waddr_range;
@@ -156,6 +164,15 @@ module bcr_ram_1r1w #(
   assert property (p_waddr_range);
   a_raddr_range :
   assert property (p_raddr_range);
+
+  if (!BYPASS) begin : g_no_bypass
+    property p_no_bypass;
+      @(posedge i_clk) (i_we && i_re) |-> (i_raddr != i_waddr);
+    endproperty
+
+    a_no_bypass :
+    assert property (p_no_bypass);
+  end
 
 `endif
 

@@ -111,7 +111,7 @@ module bcr_solve_pass
   angle_t phi_b;
 
   bcr_cordic #(
-      .WIDTH    (CORDIC_X_W),
+      .IN_W     (CORDIC_X_W),
       .ITERS    (CORDIC_ITERS),
       .ANG_W    (ANG_W),
       .PER_STAGE(2),
@@ -125,7 +125,7 @@ module bcr_solve_pass
   );
 
   bcr_cordic #(
-      .WIDTH    (CORDIC_X_W),
+      .IN_W     (CORDIC_X_W),
       .ITERS    (CORDIC_ITERS),
       .ANG_W    (ANG_W),
       .PER_STAGE(2),

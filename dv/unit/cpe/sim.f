@@ -6,7 +6,7 @@ rtl/bcr_nco_lut.sv
 rtl/bcr_nco_rot.sv
 rtl/bcr_cpe_pow4.sv
 rtl/bcr_cpe_wsum.sv
-rtl/bcr_cpe_cordic.sv
+rtl/bcr_cordic.sv
 rtl/bcr_cpe_track.sv
 rtl/bcr_cpe_delay.sv
 rtl/bcr_cpe.sv
