@@ -3,6 +3,7 @@
 BUILDS := prod l16 n256 m4 m64
 SIM ?= both
 TESTS ?=
+TEST_BUILD ?= build/tests
 UNIT ?=
 
 .PHONY: all ci lint lint-unit test elab clean mutants synth coverage formal formal-full
@@ -14,4 +15,4 @@ ci: lint test elab coverage formal mutants
 include tools/flow.mk
 
 clean:
-	rm -rf build/tests build/ccache
+	rm -rf build/tests build/ccache $(TEST_BUILD)
