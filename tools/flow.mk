@@ -44,11 +44,11 @@ lint-unit:
 COVERAGE ?= 1
 
 test:
-	python3 tools/run_tests.py --sim $(SIM) $(if $(filter 1,$(COVERAGE)),--coverage) $(TESTS)
+	python3 tools/run_tests.py --sim $(SIM) --build $(TEST_BUILD) $(if $(filter 1,$(COVERAGE)),--coverage) $(TESTS)
 
 # coverage of rtl/ from the coverage.dat of every Verilator test
 coverage:
-	python3 dv/coverage/report.py --min 90
+	python3 dv/coverage/report.py --data $(TEST_BUILD)/verilator --min 90
 
 # proofs, the CI set and the full depths
 formal:

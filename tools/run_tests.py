@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 import argparse
+import collections
 import fnmatch
 import os
+import queue
 import re
 import shlex
 import shutil
@@ -10,379 +12,201 @@ import subprocess
 import sys
 import threading
 import time
-from concurrent.futures import ThreadPoolExecutor, as_completed
-from dataclasses import dataclass, field
 from pathlib import Path
 
-ROOT = Path(__file__).resolve().parent.parent
-DV = ROOT / "dv"
-BUILD_ROOT = ROOT / "build" / "tests"
+ROOT = Path(__file__).resolve().parents[1]
 SIMULATORS = ("poppy", "verilator")
-NAME_RE = re.compile(r"^[A-Za-z0-9_][A-Za-z0-9_.-]*$")
-DEFAULT_SCOPE = "tb.u_dut"
-RESERVED = ("cache", "obj.verilator", "build.log")
+children = set()
+
 # -O1 on the hot code builds the full-chip testbench much faster than the default -Os and runs it
 # about as fast
-VERILATOR_FLAGS = ["--binary", "--assert", "--timing", "-Wno-fatal", "-MAKEFLAGS", "OPT_FAST=-O1"]
-
-running = set()
-running_lock = threading.Lock()
-
-
-@dataclass
-class Test:
-    directory: str
-    name: str
-    plusargs: list
-    pre: str
-    post: str
-    error: str = ""
-
-    @property
-    def key(self):
-        return f"{self.directory}/{self.name}"
+VERILATOR = ["verilator", "--binary", "--assert", "--timing", "-Wno-fatal", "--top-module", "tb",
+             "-o", "Vtb", "-MAKEFLAGS",
+             "OPT_FAST=-O1" + (" OBJCACHE=ccache" if shutil.which("ccache") else "")]
 
 
-@dataclass
-class Result:
-    test: Test
-    sim: str
-    ok: bool
-    detail: str
-    seconds: float
-    log: Path
-    known: str = ""
-    checks: int = 0
-
-
-@dataclass
-class Build:
-    ok: bool = False
-    detail: str = ""
-    done: threading.Event = field(default_factory=threading.Event)
-
-
-def parse_tests(path):
-    directory = path.parent.relative_to(DV).as_posix()
+def read_tests(dv):
     tests = []
-    names = set()
-    for number, raw in enumerate(path.read_text().splitlines(), 1):
-        line = raw.strip()
-        if not line or line.startswith("#"):
-            continue
-        fields = [part.strip() for part in line.split("|")]
-        name = fields[0]
-        test = Test(directory, name, [], "-", "-")
-        if len(fields) > 4 or not NAME_RE.match(name):
-            test.name = name if NAME_RE.match(name) else f"line{number}"
-            test.error = f"tests.txt line {number} not understood"
-        elif name in names:
-            test.error = f"tests.txt line {number} repeats the name"
-        elif name in RESERVED or (path.parent / name).is_dir():
-            test.error = f"tests.txt line {number}: {name} would share a build folder"
-        else:
-            try:
-                test.plusargs = shlex.split(fields[1]) if len(fields) > 1 else []
-            except ValueError as error:
-                test.error = f"tests.txt line {number}: {error}"
-            bad = [arg for arg in test.plusargs if not arg.startswith("+")]
-            if bad:
-                test.error = f"tests.txt line {number}: not a plusarg: {bad[0]}"
-            test.pre = fields[2] if len(fields) > 2 and fields[2] else "-"
-            test.post = fields[3] if len(fields) > 3 and fields[3] else "-"
-        names.add(test.name)
-        tests.append(test)
-    if not (path.parent / "sim.f").is_file():
-        for test in tests:
-            test.error = test.error or f"{sim_file(directory)} is missing"
+    for listing in sorted(dv.rglob("tests.txt")):
+        directory = listing.parent.relative_to(dv).as_posix()
+        taken = {"cache", "obj.verilator", "build.log"}
+        taken |= {path.name for path in listing.parent.iterdir() if path.is_dir()}
+        for number, line in enumerate(listing.read_text().splitlines(), 1):
+            if not line.strip() or line.lstrip().startswith("#"):
+                continue
+            name, plusargs, pre, post = ([part.strip() for part in line.split("|")] + [""] * 3)[:4]
+            bad = (line.count("|") > 3 or name in taken or not re.fullmatch(r"\w[\w.-]*", name, re.A)
+                   or any(not arg.startswith("+") for arg in plusargs.split()))
+            taken.add(name)
+            tests.append(dict(directory=directory, name=name, key=f"{directory}/{name}",
+                              plusargs=plusargs.split(), pre=pre or "-", post=post or "-",
+                              error=f"tests.txt line {number} not understood" if bad else ""))
     return tests
 
 
-def parse_known_issues():
-    known = {}
-    path = DV / "known_issues.txt"
-    if not path.is_file():
-        return known
-    for number, raw in enumerate(path.read_text().splitlines(), 1):
-        line = raw.strip()
-        if not line or line.startswith("#"):
-            continue
-        parts = line.split(None, 2)
-        if len(parts) < 3 or parts[1] not in SIMULATORS + ("*",):
-            sys.exit(f"{path} line {number} not understood: {line}")
-        key = parts[0].removeprefix("dv/")
-        known[(key, parts[1])] = parts[2]
-    return known
-
-
-def selected(test, patterns):
-    if not patterns:
-        return True
-    for pattern in patterns:
-        pattern = pattern.removeprefix("dv/").rstrip("/")
-        if fnmatch.fnmatchcase(test.key, pattern) or fnmatch.fnmatchcase(test.directory, pattern):
+def chosen(test, patterns):
+    for pattern in (pattern.removeprefix("dv/").rstrip("/") for pattern in patterns):
+        if test["directory"].startswith(pattern + "/") or any(
+                fnmatch.fnmatchcase(test[part], pattern) for part in ("key", "directory", "name")):
             return True
-        if test.directory.startswith(pattern + "/") or fnmatch.fnmatchcase(test.name, pattern):
-            return True
-    return False
+    return not patterns
 
 
-def sim_file(directory):
-    return os.path.relpath(DV / directory / "sim.f", ROOT)
-
-
-def plusarg_value(plusargs, name):
-    for arg in plusargs:
-        if arg.startswith(f"+{name}="):
-            return arg.split("=", 1)[1]
-    return None
-
-
-def run_step(command, log, deadline, env, shell=False):
-    remaining = deadline - time.monotonic()
-    if remaining <= 0:
-        return "time-out"
+def run(command, log, deadline, env=None):
     with open(log, "a") as handle:
-        handle.write(f"$ {command if shell else shlex.join(command)}\n")
+        handle.write(f"$ {command if isinstance(command, str) else shlex.join(command)}\n")
         handle.flush()
-        process = subprocess.Popen(command, cwd=ROOT, env=env, shell=shell, stdout=handle,
-                                   stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                                   start_new_session=True)
-        with running_lock:
-            running.add(process)
+        process = subprocess.Popen(command, cwd=ROOT, env=env, shell=isinstance(command, str),
+                                   stdin=subprocess.DEVNULL, stdout=handle,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        children.add(process)
         try:
-            code = process.wait(timeout=remaining)
+            code = process.wait(timeout=max(0, deadline - time.monotonic()))
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
-            handle.write(f"\n[run_tests] killed after the {remaining:.0f} s left of the limit\n")
             return "time-out"
         finally:
-            with running_lock:
-                running.discard(process)
-    if code < 0:
-        return f"killed by signal {-code}"
-    return f"exit {code}" if code else ""
+            children.discard(process)
+    return f"killed by signal {-code}" if code < 0 else f"exit {code}" if code else ""
 
 
-def build_verilator(directory, build, jobs, limit, coverage):
-    obj = BUILD_ROOT / "verilator" / directory / "obj.verilator"
-    log = obj.parent / "build.log"
-    command = ["verilator", *VERILATOR_FLAGS, "-f", sim_file(directory), "--top-module", "tb",
-               "-Mdir", str(obj), "-o", "Vtb", "--build-jobs", str(jobs)]
-    if coverage:
-        command.append("--coverage-line")
-    env = os.environ.copy()
-
-    # every build compiles the same runtime library, which ccache then takes from the first
-    if shutil.which("ccache"):
-        command[command.index("-MAKEFLAGS") + 1] += " OBJCACHE=ccache"
-        env.setdefault("CCACHE_DIR", str(BUILD_ROOT.parent / "ccache"))
-    try:
-        obj.mkdir(parents=True, exist_ok=True)
-        log.write_text("")
-        outcome = run_step(command, log, time.monotonic() + limit, env)
-        build.ok = not outcome
-        if outcome:
-            build.detail = f"verilator build {outcome}, see {log.relative_to(ROOT)}"
-    except Exception as error:
-        build.detail = f"verilator build could not run: {error!r}"
-    finally:
-        build.done.set()
-
-
-def simulator_command(test, sim, build_dir, cache):
-    plusargs = list(test.plusargs) + [f"+name={test.name}", f"+build={build_dir}"]
-    seed = plusarg_value(test.plusargs, "seed") or "1"
-    rand_init = plusarg_value(test.plusargs, "rand_init")
-    if sim == "poppy":
-        command = ["poppy", "sim", "-f", sim_file(test.directory), "--top", "tb",
-                   "--seed", seed, "--cache", str(cache)]
-        if rand_init is not None:
-            # the scope option, unlike the module one, refuses a name that is not in the design
-            scopes = plusarg_value(test.plusargs, "rand_init_scope") or DEFAULT_SCOPE
-            command.append(f"--two-state=random:{rand_init}")
-            for scope in scopes.split(","):
-                command += ["--two-state-scope", scope]
-        return command + plusargs
-    binary = BUILD_ROOT / "verilator" / test.directory / "obj.verilator" / "Vtb"
-    command = [str(binary), f"+verilator+coverage+file+{build_dir / 'coverage.dat'}"]
-    if rand_init is not None:
-        command += ["+verilator+rand+reset+2", f"+verilator+seed+{rand_init}"]
-    return command + plusargs
-
-
-def run_test(test, sim, build, warm, limit):
-    start = time.monotonic()
-    build_dir = BUILD_ROOT / sim / test.directory / test.name
-    log = build_dir / "test.log"
-    result = Result(test, sim, False, "", 0.0, None if test.error else log)
-
-    def finish(detail):
-        result.detail = detail
-        result.ok = not detail
-        result.seconds = time.monotonic() - start
-        return result
-
-    if test.error:
-        return finish(test.error)
-    shutil.rmtree(build_dir, ignore_errors=True)
-    build_dir.mkdir(parents=True)
+def run_test(test, sim, args, leader):
+    folder = args.build / sim / test["directory"] / test["name"]
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    log = folder / "test.log"
     log.write_text("")
-
-    # the directory's shared build
-    shared_cache = BUILD_ROOT / "poppy" / test.directory / "cache"
-    cache = build_dir / "cache"
+    values = dict(arg.partition("=")[::2] for arg in test["plusargs"])
+    rand_init = values.get("+rand_init")
     if sim == "verilator":
-        build.done.wait()
-        if not build.ok:
-            return finish(build.detail)
-    elif warm is None:
-        shutil.rmtree(shared_cache, ignore_errors=True)
-        shared_cache.mkdir(parents=True)
-        cache = shared_cache
+        obj = args.build / "verilator" / test["directory"] / "obj.verilator"
+        command = [str(obj / "Vtb"), f"+verilator+coverage+file+{folder / 'coverage.dat'}"]
+        if rand_init:
+            command += ["+verilator+rand+reset+2", f"+verilator+seed+{rand_init}"]
+
+        # every build compiles the same runtime library, which ccache then takes from the first
+        if leader:
+            obj.mkdir(parents=True, exist_ok=True)
+            (obj.parent / "build.log").write_text("")
+            build = VERILATOR + ["-f", f"dv/{test['directory']}/sim.f", "-Mdir", str(obj),
+                                 "--build-jobs", str(max(1, args.jobs // 2))]
+            env = dict(os.environ, CCACHE_DIR=os.environ.get("CCACHE_DIR", str(ROOT / "build/ccache")))
+            outcome = run(build + ["--coverage-line"] * args.coverage, obj.parent / "build.log",
+                          time.monotonic() + args.build_timeout, env)
+            args.failed_builds[test["directory"]] = outcome and (
+                f"verilator build {outcome}, see {os.path.relpath(obj.parent / 'build.log')}")
+            args.ready["verilator", test["directory"]].set()
+        if args.failed_builds.get(test["directory"], "no verilator build"):
+            return args.failed_builds.get(test["directory"], "no verilator build"), 0
     else:
-        # poppy rewrites its cache on every run, so each later test takes a copy of its own
-        warm.done.wait()
-        if shared_cache.is_dir():
-            shutil.copytree(shared_cache, cache)
+        # poppy rewrites its cache on every run, so the first test of a folder fills the shared
+        # one and the others start from copies of it
+        shared = args.build / "poppy" / test["directory"] / "cache"
+        cache = shared if leader else folder / "cache"
+        if leader:
+            shutil.rmtree(shared, ignore_errors=True)
+            shared.mkdir(parents=True)
+        elif shared.is_dir():
+            shutil.copytree(shared, cache)
+        command = ["poppy", "sim", "-f", f"dv/{test['directory']}/sim.f", "--top", "tb",
+                   "--seed", values.get("+seed", "1"), "--cache", str(cache)]
 
-    env = dict(os.environ, BUILD=str(build_dir))
-    start = time.monotonic()
-    deadline = start + limit
-    if test.pre != "-":
-        outcome = run_step(test.pre, log, deadline, env, shell=True)
-        if outcome:
-            return finish(f"pre {outcome}")
+        # the scope option, unlike the module one, refuses a name that is not in the design
+        if rand_init:
+            command.append(f"--two-state=random:{rand_init}")
+            for scope in values.get("+rand_init_scope", "tb.u_dut").split(","):
+                command += ["--two-state-scope", scope]
 
-    sim_log = build_dir / "sim.log"
-    sim_log.write_text("")
-    outcome = run_step(simulator_command(test, sim, build_dir, cache), sim_log, deadline, env)
-    with open(log, "a") as handle:
-        handle.write(sim_log.read_text())
-    if outcome:
-        return finish(f"simulation {outcome}")
-    text = sim_log.read_text(errors="replace")
-    if re.search(rf"(?m)^\s*FAIL {re.escape(test.name)}(\s|$)", text):
-        return finish("FAIL line")
-    match = re.search(rf"(?m)^\s*PASS {re.escape(test.name)} checks=(\d+)\b", text)
-    if not match:
-        return finish("no PASS line")
-    result.checks = int(match.group(1))
-    if result.checks == 0:
-        return finish("PASS line with checks=0")
-
-    if test.post != "-":
-        outcome = run_step(test.post, log, deadline, env, shell=True)
-        if outcome:
-            return finish(f"post {outcome}")
-    return finish("")
-
-
-def run_guarded(test, sim, build, warm, limit):
-    try:
-        return run_test(test, sim, build, warm, limit)
-    except Exception as error:
-        return Result(test, sim, False, f"runner error: {error!r}", 0.0, None)
-
-
-def report(result):
-    where = f"{result.sim:<9} {result.test.key}"
-    if result.ok and result.known:
-        line = f"FIXED  {where}  passes but is listed as a known issue ({result.known})"
-    elif result.ok:
-        line = f"PASS   {where}  checks={result.checks}"
-    elif result.known:
-        line = f"KNOWN  {where}  {result.detail}; listed: {result.known}"
-    else:
-        line = f"FAIL   {where}  {result.detail}"
-        if result.log:
-            line += f" ({result.log.relative_to(ROOT)})"
-    print(f"{line}  [{result.seconds:.1f} s]", flush=True)
+    env = dict(os.environ, BUILD=str(folder))
+    deadline = time.monotonic() + args.timeout
+    if test["pre"] != "-" and (outcome := run(test["pre"], log, deadline, env)):
+        return f"pre {outcome}", 0
+    start = log.stat().st_size
+    plusargs = test["plusargs"] + [f"+name={test['name']}", f"+build={folder}"]
+    if outcome := run(command + plusargs, log, deadline, env):
+        return f"simulation {outcome}", 0
+    text = log.read_bytes()[start:].decode(errors="replace")
+    passed = re.search(rf"(?m)^\s*PASS {re.escape(test['name'])} checks=(\d+)\b", text)
+    if re.search(rf"(?m)(^|\s)FAIL {re.escape(test['name'])}(\s|$)", text):
+        return "FAIL line", 0
+    if not passed or int(passed.group(1)) == 0:
+        return "PASS line with checks=0" if passed else "no PASS line", 0
+    if test["post"] != "-" and (outcome := run(test["post"], log, deadline, env)):
+        return f"post {outcome}", 0
+    return "", int(passed.group(1))
 
 
 def main():
-    global DV, BUILD_ROOT
     parser = argparse.ArgumentParser(description="Run the testbenches under dv/.")
     parser.add_argument("patterns", nargs="*", help="dir, dir/test or glob, relative to dv/")
     parser.add_argument("--sim", choices=("poppy", "verilator", "both"), default="both")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=float, default=300.0, help="seconds a test")
     parser.add_argument("--build-timeout", type=float, default=900.0, help="seconds a build")
+    parser.add_argument("--coverage", action="store_true", help="Verilator builds with coverage")
+    parser.add_argument("--build", type=Path, default=ROOT / "build/tests", help="build folder")
     parser.add_argument("--list", action="store_true", help="list the tests and stop")
-    parser.add_argument("--coverage", action="store_true",
-                        help="build Verilator with line and branch coverage")
-    parser.add_argument("--dv", type=Path, default=DV, help="folder searched for tests.txt")
-    parser.add_argument("--build", type=Path, default=BUILD_ROOT, help="folder for the test builds")
     args = parser.parse_args()
-    DV = args.dv.resolve()
-    BUILD_ROOT = args.build.resolve()
-
-    tests = []
-    for path in sorted(DV.rglob("tests.txt")):
-        tests += [test for test in parse_tests(path) if selected(test, args.patterns)]
-    if not tests:
-        sys.exit("no test found" + (f" for {' '.join(args.patterns)}" if args.patterns else ""))
-    if args.list:
-        for test in tests:
-            print(test.key)
-        return 0
-    known = parse_known_issues()
+    args.build, args.jobs, args.failed_builds = args.build.resolve(), max(1, args.jobs), {}
+    tests = [test for test in read_tests(ROOT / "dv") if chosen(test, args.patterns)]
+    if not tests or args.list:
+        print("\n".join(test["key"] for test in tests) or "no test found")
+        return 0 if tests else 1
     sims = SIMULATORS if args.sim == "both" else (args.sim,)
-    directories = sorted({test.directory for test in tests})
+    known = {}
+    for number, line in enumerate((ROOT / "dv/known_issues.txt").read_text().splitlines(), 1):
+        parts = line.split(None, 2)
+        if parts and not parts[0].startswith("#"):
+            if len(parts) < 3 or parts[1] not in SIMULATORS + ("*",):
+                sys.exit(f"dv/known_issues.txt line {number} not understood: {line}")
+            known[parts[0].removeprefix("dv/"), parts[1]] = parts[2]
 
-    builds = {directory: Build() for directory in directories}
-    build_jobs = max(1, args.jobs // 2)
-    results = []
-    pool = ThreadPoolExecutor(max_workers=max(1, args.jobs))
-    futures = []
+    # the first test of a folder builds or fills the cache, and the others wait for it before
+    # they take a slot
+    slots = threading.Semaphore(args.jobs)
+    first = {test["directory"]: test for test in reversed(tests) if not test["error"]}
+    ready = args.ready = {(sim, test["directory"]): threading.Event() for sim in sims for test in tests}
+    results = queue.Queue()
+
+    def job(test, sim):
+        leader = first.get(test["directory"]) is test
+        if not leader and not test["error"]:
+            ready[sim, test["directory"]].wait()
+        with slots:
+            start, checks, log = time.monotonic(), 0, None
+            try:
+                detail = test["error"]
+                if not detail:
+                    log = os.path.relpath(args.build / sim / test["key"] / "test.log")
+                    detail, checks = run_test(test, sim, args, leader)
+            except Exception as error:
+                detail = f"runner error: {error!r}"
+            ready[sim, test["directory"]].set()
+        results.put((test, sim, detail, checks, log, time.monotonic() - start))
+
+    for sim in sims:
+        for test in tests:
+            threading.Thread(target=job, args=(test, sim), daemon=True).start()
+
+    counts = collections.Counter()
     try:
-        if "verilator" in sims:
-            for directory in directories:
-                futures.append(pool.submit(build_verilator, directory, builds[directory],
-                                           build_jobs, args.build_timeout, args.coverage))
-
-        # the first poppy test of a directory fills its cache, the rest start from copies
-        first = {}
-        for sim in sims:
-            for test in tests:
-                warm = None
-                if sim == "poppy" and test.directory in first:
-                    warm = first[test.directory]
-                future = pool.submit(run_guarded, test, sim, builds[test.directory], warm,
-                                     args.timeout)
-                if sim == "poppy" and warm is None:
-                    event = first[test.directory] = Build()
-                    future.add_done_callback(lambda done, event=event: event.done.set())
-                futures.append(future)
-
-        for future in as_completed(futures):
-            outcome = future.result()
-            if isinstance(outcome, Result):
-                outcome.known = known.get((outcome.test.key, outcome.sim)) or known.get(
-                    (outcome.test.key, "*"), "")
-                report(outcome)
-                results.append(outcome)
+        for _ in range(len(sims) * len(tests)):
+            test, sim, detail, checks, log, seconds = results.get()
+            listed = known.get((test["key"], sim)) or known.get((test["key"], "*"))
+            word = ("KNOWN" if listed else "FAIL") if detail else ("FIXED" if listed else "PASS")
+            counts[word] += 1
+            text = {"PASS": f"checks={checks}", "KNOWN": f"{detail}; listed: {listed}",
+                    "FIXED": f"passes but is listed as a known issue ({listed})",
+                    "FAIL": f"{detail} ({log})" if log else detail}[word]
+            print(f"{word:<6} {sim:<9} {test['key']}  {text}  [{seconds:.1f} s]", flush=True)
     except KeyboardInterrupt:
-        with running_lock:
-            for process in running:
-                os.killpg(process.pid, signal.SIGKILL)
+        for process in list(children):
+            os.killpg(process.pid, signal.SIGKILL)
         os._exit(130)
-    pool.shutdown()
-
-    passed = sum(result.ok for result in results)
-    failed = sum(not result.ok and not result.known for result in results)
-    known_failed = sum(not result.ok and bool(result.known) for result in results)
-    known_passed = sum(result.ok and bool(result.known) for result in results)
-    keys = {(result.test.key, result.sim) for result in results}
-    if not args.patterns:
-        for key, sim in known:
-            runs = [(key, name) for name in sims] if sim == "*" else [(key, sim)]
-            if sim in sims + ("*",) and not any(run in keys for run in runs):
-                print(f"note: known issue {key} {sim} matches no test")
-    print(f"known issues: {known_failed} failed as listed, {known_passed} listed but passed")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    print(f"known issues: {counts['KNOWN']} failed as listed, {counts['FIXED']} listed but passed")
+    print(f"{counts['PASS'] + counts['FIXED']} passed, {counts['FAIL']} failed")
+    return 1 if counts["FAIL"] else 0
 
 
 if __name__ == "__main__":
