@@ -8,22 +8,24 @@ export table=$(realpath "${3:-$(dirname "$0")/table.csv}")
 cd "$(dirname "$0")/../../rtl"
 
 # unit, the test a new row names until one is chosen by hand, and the unit's sources
-units="bcr_ingress unit/ingress/random_1 bcr_ingress.sv bcr_delay_line.sv
-bcr_pow4 unit/xcorr/basic bcr_pow4.sv bcr_xcorr_csa.sv bcr_xcorr_acc.sv
-bcr_xcorr unit/xcorr/basic bcr_xcorr.sv bcr_xcorr_mac.sv
-bcr_solve unit/solve/mixed_1 bcr_solve.sv bcr_solve_dot.sv bcr_solve_fifo.sv bcr_solve_pass.sv bcr_solve_queue.sv
-bcr_nco unit/nco/random bcr_nco.sv bcr_nco_lut.sv bcr_nco_phase.sv bcr_nco_rot.sv
-bcr_cpe unit/cpe/mixed bcr_cpe.sv bcr_cordic.sv bcr_cpe_delay.sv bcr_cpe_pow4.sv bcr_cpe_track.sv bcr_cpe_wsum.sv
-bcr_sync unit/sync/mixed bcr_sync.sv bcr_sync_corr.sv
-bcr_egress unit/egress/random bcr_egress.sv bcr_egress_slots.sv
-bcr_regs top/apb_regs bcr_regs.sv"
+units="bcr_ingress unit/ingress/random_1 bcr_ingress bcr_delay_line
+bcr_pow4 unit/xcorr/basic bcr_pow4 bcr_xcorr_csa bcr_xcorr_acc
+bcr_xcorr unit/xcorr/basic bcr_xcorr bcr_xcorr_mac
+bcr_solve unit/solve/mixed_1 bcr_solve bcr_solve_dot bcr_solve_fifo bcr_solve_pass bcr_solve_queue
+bcr_nco unit/nco/random bcr_nco bcr_nco_lut bcr_nco_phase bcr_nco_rot
+bcr_cpe unit/cpe/mixed bcr_cpe bcr_cordic bcr_cpe_delay bcr_cpe_pow4 bcr_cpe_track bcr_cpe_wsum
+bcr_sync unit/sync/mixed bcr_sync bcr_sync_corr
+bcr_egress unit/egress/random bcr_egress bcr_egress_slots
+bcr_regs top/apb_regs bcr_regs"
 
-export control='(^|[_.])(state|count|cnt|ptr|addr|index|idx|seq|level|credit|pending|occupancy|slot|sel|valid|ready|en|we|owed|open|busy|full|empty|ev|lanes|wr|rd)([_.[]|$)'
+words='state|count|cnt|ptr|addr|index|idx|seq|level|credit|pending|occupancy|slot|sel|valid|ready'
+words+='|en|we|owed|open|busy|full|empty|ev|lanes|wr|rd'
+export control="(^|[_.])($words)([_.[]|\$)"
 export target='^(assign )?[A-Za-z_][A-Za-z0-9_.]*(\[[^]]*\])* <?= '
 
 # candidate lines, up to the checks at the end of each module and not yet in the table
 candidates() {
-  while read -r unit test files; do
+  while read -r unit test modules; do
     awk -v unit="$unit" -v test="$test" '
       FILENAME == ENVIRON["table"] { rows[FNR] = $0; next }
       FNR == 1 { done = 0 }
@@ -43,7 +45,7 @@ candidates() {
         } else next
         for (row in rows) if (index(rows[row], "," FILENAME ",") && index(rows[row], text)) next
         printf "%s\t%s\t%s\t%s\t%d\t%s\n", kind, unit, test, FILENAME, FNR, text
-      }' "$table" $files
+      }' "$table" $(printf '%s.sv ' $modules)
   done <<<"$units"
 }
 
@@ -51,7 +53,8 @@ candidates() {
 declare -A rules=(
   [compare]='s/ == / != /;t;s/ != / == /;t;s/ < / >= /;t;s/ >= / < /;t;s/ > / <= /;t;s/ <= / > /'
   [arith]='s/ \+ / - /;t;s/ - / + /'
-  [constant]="s/([0-9]+'[bdh])0\b/\11/;t;s/([0-9]+'[bdh])1\b/\10/;t;s/'0\b/'1/;t;s/'1\b/'0/;t;s/(^|[ (])0([ );,]|\$)/\11\2/;t;s/(^|[ (])1([ );,]|\$)/\10\2/"
+  [constant]="s/([0-9]+'[bdh])0\b/\11/;t;s/([0-9]+'[bdh])1\b/\10/;t;s/'0\b/'1/;t;s/'1\b/'0/;t;
+    s/(^|[ (])0([ );,]|\$)/\11\2/;t;s/(^|[ (])1([ );,]|\$)/\10\2/"
   [complement]='s/!([A-Za-z_(])/\1/;t;s/if \((.*)\) begin$/if (!(\1)) begin/'
   [select]="s/\[0\]/[1]/;t;s/\[1\]/[0]/;t;s/\[([A-Za-z_][A-Za-z0-9_]*)\]/['0]/"
 )
@@ -102,7 +105,8 @@ for kind in control datapath; do
     if ((${#options[@]} == 0)); then
       continue
     fi
-    operator=$(printf '%s\n' "${options[@]}" | shuf -n 1 --random-source=<(stream "$seed:$file:$line"))
+    operator=$(printf '%s\n' "${options[@]}" |
+      shuf -n 1 --random-source=<(stream "$seed:$file:$line"))
     new=$head$(fault "$operator" "$kind" "$rest")
     share=$((share - 1))
     number=$((number + 1))

@@ -53,8 +53,8 @@ def mutate(row, args):
                           "--timeout", str(args.timeout), row["test"]],
                          cwd=copy, capture_output=True, text=True)
     log.write_text(log.read_text() + run.stdout + run.stderr)
-    result = re.search(rf"(?m)^(PASS|FAIL)\s+{args.sim}\s+{re.escape(row['test'])}\s+(.*)$",
-                       run.stdout)
+    result = re.search(rf"(?m)^(PASS|FAIL)\s+{args.sim}\s+{re.escape(row['test'])}\s+(.*?)"
+                       rf"\s+\[[\d.]+ s\]$", run.stdout)
     if not result:
         return "error", f"no result, see {log.relative_to(ROOT)}"
     test_log = copy / "build/tests" / args.sim / directory / name / "test.log"
@@ -83,7 +83,8 @@ def main():
     with open(Path(__file__).with_name("table.csv"), newline="") as handle:
         rows = list(csv.DictReader(handle))
     problems = [f"{row['id']}: status '{row['status']}' not understood or without a reason"
-                for row in rows if row["status"] not in EXPECTED or row["status"] and not row["reason"]]
+                for row in rows
+                if row["status"] not in EXPECTED or row["status"] and not row["reason"]]
     if sum(row["status"] == "waived" for row in rows) > 2:
         problems.append("more than two rows are waived")
     problems += [f"no row {name}" for name in set(args.ids) - {row["id"] for row in rows}]
