@@ -35,7 +35,8 @@ def read_tests(dv):
             if not line.strip() or line.lstrip().startswith("#"):
                 continue
             name, plusargs, pre, post = ([part.strip() for part in line.split("|")] + [""] * 3)[:4]
-            bad = (line.count("|") > 3 or name in taken or not re.fullmatch(r"\w[\w.-]*", name, re.A)
+            bad = (line.count("|") > 3 or name in taken
+                   or not re.fullmatch(r"\w[\w.-]*", name, re.A)
                    or any(not arg.startswith("+") for arg in plusargs.split()))
             taken.add(name)
             tests.append(dict(directory=directory, name=name, key=f"{directory}/{name}",
@@ -87,18 +88,20 @@ def run_test(test, sim, args, leader):
 
         # every build compiles the same runtime library, which ccache then takes from the first
         if leader:
+            build_log = obj.parent / "build.log"
             obj.mkdir(parents=True, exist_ok=True)
-            (obj.parent / "build.log").write_text("")
+            build_log.write_text("")
             build = VERILATOR + ["-f", f"dv/{test['directory']}/sim.f", "-Mdir", str(obj),
                                  "--build-jobs", str(max(1, args.jobs // 2))]
-            env = dict(os.environ, CCACHE_DIR=os.environ.get("CCACHE_DIR", str(ROOT / "build/ccache")))
-            outcome = run(build + ["--coverage-line"] * args.coverage, obj.parent / "build.log",
+            env = dict(os.environ)
+            env.setdefault("CCACHE_DIR", str(ROOT / "build/ccache"))
+            outcome = run(build + ["--coverage-line"] * args.coverage, build_log,
                           time.monotonic() + args.build_timeout, env)
-            args.failed_builds[test["directory"]] = outcome and (
-                f"verilator build {outcome}, see {os.path.relpath(obj.parent / 'build.log')}")
+            args.builds[test["directory"]] = outcome and (
+                f"verilator build {outcome}, see {os.path.relpath(build_log)}")
             args.ready["verilator", test["directory"]].set()
-        if args.failed_builds.get(test["directory"], "no verilator build"):
-            return args.failed_builds.get(test["directory"], "no verilator build"), 0
+        if failure := args.builds.get(test["directory"], "no verilator build"):
+            return failure, 0
     else:
         # poppy rewrites its cache on every run, so the first test of a folder fills the shared
         # one and the others start from copies of it
@@ -148,7 +151,7 @@ def main():
     parser.add_argument("--build", type=Path, default=ROOT / "build/tests", help="build folder")
     parser.add_argument("--list", action="store_true", help="list the tests and stop")
     args = parser.parse_args()
-    args.build, args.jobs, args.failed_builds = args.build.resolve(), max(1, args.jobs), {}
+    args.build, args.jobs, args.builds = args.build.resolve(), max(1, args.jobs), {}
     tests = [test for test in read_tests(ROOT / "dv") if chosen(test, args.patterns)]
     if not tests or args.list:
         print("\n".join(test["key"] for test in tests) or "no test found")
@@ -166,7 +169,8 @@ def main():
     # they take a slot
     slots = threading.Semaphore(args.jobs)
     first = {test["directory"]: test for test in reversed(tests) if not test["error"]}
-    ready = args.ready = {(sim, test["directory"]): threading.Event() for sim in sims for test in tests}
+    ready = args.ready = {(sim, test["directory"]): threading.Event()
+                          for sim in sims for test in tests}
     results = queue.Queue()
 
     def job(test, sim):
@@ -174,16 +178,14 @@ def main():
         if not leader and not test["error"]:
             ready[sim, test["directory"]].wait()
         with slots:
-            start, checks, log = time.monotonic(), 0, None
+            start, detail, checks = time.monotonic(), test["error"], 0
             try:
-                detail = test["error"]
                 if not detail:
-                    log = os.path.relpath(args.build / sim / test["key"] / "test.log")
                     detail, checks = run_test(test, sim, args, leader)
             except Exception as error:
                 detail = f"runner error: {error!r}"
             ready[sim, test["directory"]].set()
-        results.put((test, sim, detail, checks, log, time.monotonic() - start))
+        results.put((test, sim, detail, checks, time.monotonic() - start))
 
     for sim in sims:
         for test in tests:
@@ -192,13 +194,14 @@ def main():
     counts = collections.Counter()
     try:
         for _ in range(len(sims) * len(tests)):
-            test, sim, detail, checks, log, seconds = results.get()
+            test, sim, detail, checks, seconds = results.get()
+            log = os.path.relpath(args.build / sim / test["key"] / "test.log")
             listed = known.get((test["key"], sim)) or known.get((test["key"], "*"))
             word = ("KNOWN" if listed else "FAIL") if detail else ("FIXED" if listed else "PASS")
             counts[word] += 1
             text = {"PASS": f"checks={checks}", "KNOWN": f"{detail}; listed: {listed}",
                     "FIXED": f"passes but is listed as a known issue ({listed})",
-                    "FAIL": f"{detail} ({log})" if log else detail}[word]
+                    "FAIL": detail if test["error"] else f"{detail} ({log})"}[word]
             print(f"{word:<6} {sim:<9} {test['key']}  {text}  [{seconds:.1f} s]", flush=True)
     except KeyboardInterrupt:
         for process in list(children):
