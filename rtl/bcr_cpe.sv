@@ -57,19 +57,11 @@ module bcr_cpe
     beat_t      data;
   } store_t;
 
-  function automatic logic [LANE_CNT_W-1:0] lane_count(input logic last,
-                                                       input logic [LANE_CNT_W-1:0] lanes);
-    if (!last || lanes == '0 || lanes > LANE_CNT_W'(LANES)) begin
-      return LANE_CNT_W'(LANES);
-    end
-    return lanes;
-  endfunction
-
   logic        [       L_W-1:0]                l_r;
   ctl_t                                        in_ctl;
   beat_t                                       in_masked;
-  logic        [       LAT-1:0]                valid_r;
-  ctl_t                                        ctl_r       [              LAT];
+  logic        [       LAT-1:0]                stage_valid;
+  ctl_t        [       LAT-1:0]                stage_ctl;
 
   zlanes_t                                     z_new_x;
   zlanes_t                                     z_new_y;
@@ -126,32 +118,20 @@ module bcr_cpe
   assign in_ctl.last  = i_side.side.last;
   assign in_ctl.count = lane_count(i_side.side.last, i_side.side.lanes);
   assign in_ctl.l     = i_side.side.first ? i_cpe_l : l_r;
-
-  always_comb begin
-    in_masked = i_data;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (lane >= int'(in_ctl.count)) begin
-        in_masked.x[lane] = '0;
-        in_masked.y[lane] = '0;
-      end
-    end
-  end
+  assign in_masked    = mask_lanes(i_data, in_ctl.count);
 
   // control pipeline
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_r <= '0;
-    end else begin
-      valid_r <= {valid_r[LAT-2:0], i_valid};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    ctl_r[0] <= in_ctl;
-    for (int stage = 1; stage < LAT; stage++) begin
-      ctl_r[stage] <= ctl_r[stage-1];
-    end
-  end
+  bcr_side_pipe #(
+      .WIDTH($bits(ctl_t)),
+      .DEPTH(LAT)
+  ) u_ctl (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .i_side (in_ctl),
+      .o_valid(stage_valid),
+      .o_side (stage_ctl)
+  );
 
   // fourth powers
   for (genvar lane = 0; lane < LANES; lane++) begin : g_pow
@@ -176,11 +156,11 @@ module bcr_cpe
   end
 
   // previous, current and next beat of the same burst
-  assign win_cur    = ctl_r[WIN_AT-1];
-  assign prev_count = ctl_r[WIN_AT].count;
-  assign next_count = ctl_r[WIN_AT-2].count;
-  assign prev_ok    = !win_cur.first && valid_r[WIN_AT] && !ctl_r[WIN_AT].last;
-  assign next_ok    = !win_cur.last && valid_r[WIN_AT-2] && !ctl_r[WIN_AT-2].first;
+  assign win_cur    = stage_ctl[WIN_AT-1];
+  assign prev_count = stage_ctl[WIN_AT].count;
+  assign next_count = stage_ctl[WIN_AT-2].count;
+  assign prev_ok    = !win_cur.first && stage_valid[WIN_AT] && !stage_ctl[WIN_AT].last;
+  assign next_ok    = !win_cur.last && stage_valid[WIN_AT-2] && !stage_ctl[WIN_AT-2].first;
 
   assign span_x   = {z_new_x[AHEAD-1:0], z_cur_x_r, z_prev_x_r};
   assign span_y   = {z_new_y[AHEAD-1:0], z_cur_y_r, z_prev_y_r};
@@ -250,14 +230,14 @@ module bcr_cpe
         .o_angle(theta4_y[group])
     );
 
-    assign group_valid[group] = (GROUP * group < int'(ctl_r[TRACK_AT-1].count));
+    assign group_valid[group] = (GROUP * group < int'(stage_ctl[TRACK_AT-1].count));
   end
 
   bcr_cpe_track u_track_x (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_valid      (valid_r[TRACK_AT-1]),
-      .i_first      (ctl_r[TRACK_AT-1].first),
+      .i_valid      (stage_valid[TRACK_AT-1]),
+      .i_first      (stage_ctl[TRACK_AT-1].first),
       .i_group_valid(group_valid),
       .i_theta4     (theta4_x),
       .o_slip       (slip_x),
@@ -267,8 +247,8 @@ module bcr_cpe
   bcr_cpe_track u_track_y (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_valid      (valid_r[TRACK_AT-1]),
-      .i_first      (ctl_r[TRACK_AT-1].first),
+      .i_valid      (stage_valid[TRACK_AT-1]),
+      .i_first      (stage_ctl[TRACK_AT-1].first),
       .i_group_valid(group_valid),
       .i_theta4     (theta4_y),
       .o_slip       (slip_y),
@@ -282,14 +262,14 @@ module bcr_cpe
     for (int group = 0; group < GROUPS; group++) begin
       beat_slips = beat_slips + SLIP_SUM_W'(slip_x[group]) + SLIP_SUM_W'(slip_y[group]);
     end
-    total = (ctl_r[SLIP_AT-1].first ? '0 : {1'b0, slips_r}) + (SLIP_W + 1)'(beat_slips);
+    total = (stage_ctl[SLIP_AT-1].first ? '0 : {1'b0, slips_r}) + (SLIP_W + 1)'(beat_slips);
     burst_slips = total[SLIP_W] ? '1 : total[SLIP_W-1:0];
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slips_r <= '0;
-    end else if (valid_r[SLIP_AT-1]) begin
+    end else if (stage_valid[SLIP_AT-1]) begin
       slips_r <= burst_slips;
     end
   end
@@ -313,7 +293,7 @@ module bcr_cpe
       .i_rst_n(i_rst_n),
       .i_valid(i_valid),
       .i_data (store_in),
-      .i_read (valid_r[DATA_AT-2]),
+      .i_read (stage_valid[DATA_AT-2]),
       .o_data (store_out)
   );
 
@@ -361,7 +341,7 @@ module bcr_cpe
     end
   end
 
-  assign o_valid          = valid_r[LAT-1];
+  assign o_valid          = stage_valid[LAT-1];
   assign o_side           = side_out_r;
   assign o_ev_slips_valid = o_valid && o_side.side.last;
   assign o_ev_slips       = o_side.rec.slips;

@@ -30,32 +30,24 @@ module bcr_nco
   localparam int DATA_LAT = PHASE_LAT + LUT_LAT;
   localparam logic [EST_W-1:0] INDEX_ROUND = EST_W'(1) << (EST_W - LUT_IDX_W - 1);
 
-  function automatic logic [LANE_CNT_W-1:0] lane_count(input logic last,
-                                                       input logic [LANE_CNT_W-1:0] lanes);
-    if (!last || lanes == '0 || lanes > LANE_CNT_W'(LANES)) begin
-      return LANE_CNT_W'(LANES);
-    end
-    return lanes;
-  endfunction
+  logic                              first_beat;
+  logic                              seq_err;
+  result_t                           res_new;
+  result_t                           res_r;
+  result_t                           res_cur;
+  beat_t                             in_masked;
+  pipe_side_t                        in_side;
 
-  logic                                   first_beat;
-  logic                                   seq_err;
-  result_t                                res_new;
-  result_t                                res_r;
-  result_t                                res_cur;
-  logic       [LANE_CNT_W-1:0]            in_lanes;
-  beat_t                                  in_masked;
+  logic                              phase_valid;
+  logic                              phase_first;
+  logic       [LANES-1:0][EST_W-1:0] phase_theta;
+  logic       [LANES-1:0][LUT_W-1:0] lut_cos;
+  logic       [LANES-1:0][LUT_W-1:0] lut_sin;
 
-  logic                                   phase_valid;
-  logic                                   phase_first;
-  logic       [     LANES-1:0][EST_W-1:0] phase_theta;
-  logic       [     LANES-1:0][LUT_W-1:0] lut_cos;
-  logic       [     LANES-1:0][LUT_W-1:0] lut_sin;
-
-  logic       [       LAT-1:0]            valid_r;
-  pipe_side_t                             side_r      [     LAT];
-  beat_t                                  data_r      [DATA_LAT];
-  logic                                   seq_err_r;
+  logic       [  LAT-1:0]            stage_valid;
+  pipe_side_t [  LAT-1:0]            stage_side;
+  beat_t                             data_r      [DATA_LAT];
+  logic                              seq_err_r;
 
   // result pop at the first beat
   assign first_beat = i_valid && i_side.first;
@@ -78,38 +70,8 @@ module bcr_nco
     end
   end
 
-  assign o_ev_seq_err = seq_err_r;
-
   // masked lanes enter as zero and leave as zero
-  assign in_lanes = lane_count(i_side.last, i_side.lanes);
-
-  always_comb begin
-    in_masked = i_data;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (lane >= int'(in_lanes)) begin
-        in_masked.x[lane] = '0;
-        in_masked.y[lane] = '0;
-      end
-    end
-  end
-
-  // valid and sideband
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_r <= '0;
-    end else begin
-      valid_r <= {valid_r[LAT-2:0], i_valid};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    side_r[0].side      <= i_side;
-    side_r[0].rec.slips <= '0;
-    side_r[0].rec.res   <= i_side.last ? res_cur : '0;
-    for (int stage = 1; stage < LAT; stage++) begin
-      side_r[stage] <= side_r[stage-1];
-    end
-  end
+  assign in_masked = mask_lanes(i_data, lane_count(i_side.last, i_side.lanes));
 
   always_ff @(posedge i_clk) begin
     data_r[0] <= in_masked;
@@ -117,6 +79,23 @@ module bcr_nco
       data_r[stage] <= data_r[stage-1];
     end
   end
+
+  // valid and sideband
+  assign in_side.side      = i_side;
+  assign in_side.rec.slips = '0;
+  assign in_side.rec.res   = i_side.last ? res_cur : '0;
+
+  bcr_side_pipe #(
+      .WIDTH($bits(pipe_side_t)),
+      .DEPTH(LAT)
+  ) u_side (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .i_side (in_side),
+      .o_valid(stage_valid),
+      .o_side (stage_side)
+  );
 
   // phase
   bcr_nco_phase #(
@@ -158,8 +137,9 @@ module bcr_nco
     );
   end
 
-  assign o_valid = valid_r[LAT-1];
-  assign o_side  = side_r[LAT-1];
+  assign o_valid = stage_valid[LAT-1];
+  assign o_side = stage_side[LAT-1];
+  assign o_ev_seq_err = seq_err_r;
 
   // checks
 `ifndef SYNTHESIS
@@ -195,7 +175,7 @@ module bcr_nco
 
   property p_phase_first;
     @(posedge i_clk) disable iff (!i_rst_n)
-      phase_valid |-> phase_first == side_r[PHASE_LAT-1].side.first;
+      phase_valid |-> phase_first == stage_side[PHASE_LAT-1].side.first;
   endproperty
 
   a_pop_at_first :

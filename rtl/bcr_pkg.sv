@@ -276,6 +276,28 @@ package bcr_pkg;
     side_t side;
   } pipe_side_t;
 
+  // lanes in use; a lane count of 0 or above LANES on the last beat means a full beat
+  function automatic logic [LANE_CNT_W-1:0] lane_count(input logic last,
+                                                       input logic [LANE_CNT_W-1:0] lanes);
+    if (!last || lanes == '0 || lanes > LANE_CNT_W'(LANES)) begin
+      return LANE_CNT_W'(LANES);
+    end
+    return lanes;
+  endfunction
+
+  // unused lanes of a beat set to zero
+  function automatic beat_t mask_lanes(input beat_t data, input logic [LANE_CNT_W-1:0] count);
+    beat_t masked;
+    masked = data;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane >= int'(count)) begin
+        masked.x[lane] = '0;
+        masked.y[lane] = '0;
+      end
+    end
+    return masked;
+  endfunction
+
   // sync decision
   typedef struct packed {
     logic [1:0]       rot_y;

@@ -16,15 +16,16 @@ cover: depth 8
 smtbmc bitwuzla
 
 [script]
-lanes8: read_slang -DBCR_LANES=8 bcr_pkg.sv bcr_sincos_pkg.sv bcr_nco_lut.sv bcr_nco_rot.sv bcr_nco_phase.sv bcr_nco.sv bcr_nco_formal.sv --top bcr_nco_formal
-lanes16: read_slang -DBCR_LANES=16 bcr_pkg.sv bcr_sincos_pkg.sv bcr_nco_lut.sv bcr_nco_rot.sv bcr_nco_phase.sv bcr_nco.sv bcr_nco_formal.sv --top bcr_nco_formal
-bmc8: read_slang -DBCR_LANES=8 bcr_pkg.sv bcr_sincos_pkg.sv bcr_nco_lut.sv bcr_nco_rot.sv bcr_nco_phase.sv bcr_nco.sv bcr_nco_formal.sv --top bcr_nco_formal
-cover8: read_slang -DBCR_LANES=8 bcr_pkg.sv bcr_sincos_pkg.sv bcr_nco_lut.sv bcr_nco_rot.sv bcr_nco_phase.sv bcr_nco.sv bcr_nco_formal.sv --top bcr_nco_formal
+lanes8: read_slang -DBCR_LANES=8 bcr_pkg.sv bcr_sincos_pkg.sv bcr_side_pipe.sv bcr_nco_lut.sv bcr_nco_rot.sv bcr_nco_phase.sv bcr_nco.sv bcr_nco_formal.sv --top bcr_nco_formal
+lanes16: read_slang -DBCR_LANES=16 bcr_pkg.sv bcr_sincos_pkg.sv bcr_side_pipe.sv bcr_nco_lut.sv bcr_nco_rot.sv bcr_nco_phase.sv bcr_nco.sv bcr_nco_formal.sv --top bcr_nco_formal
+bmc8: read_slang -DBCR_LANES=8 bcr_pkg.sv bcr_sincos_pkg.sv bcr_side_pipe.sv bcr_nco_lut.sv bcr_nco_rot.sv bcr_nco_phase.sv bcr_nco.sv bcr_nco_formal.sv --top bcr_nco_formal
+cover8: read_slang -DBCR_LANES=8 bcr_pkg.sv bcr_sincos_pkg.sv bcr_side_pipe.sv bcr_nco_lut.sv bcr_nco_rot.sv bcr_nco_phase.sv bcr_nco.sv bcr_nco_formal.sv --top bcr_nco_formal
 prep -top bcr_nco_formal
 
 [files]
 rtl/bcr_pkg.sv
 rtl/bcr_sincos_pkg.sv
+rtl/bcr_side_pipe.sv
 rtl/bcr_nco_lut.sv
 rtl/bcr_nco_rot.sv
 rtl/bcr_nco_phase.sv

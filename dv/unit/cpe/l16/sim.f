@@ -3,6 +3,7 @@
 rtl/bcr_pkg.sv
 rtl/bcr_sincos_pkg.sv
 rtl/bcr_ram_1r1w.sv
+rtl/bcr_side_pipe.sv
 rtl/bcr_nco_lut.sv
 rtl/bcr_nco_rot.sv
 rtl/bcr_cpe_pow4.sv
