@@ -78,6 +78,8 @@ module bcr_cpe
   logic                                        next_ok;
   logic        [      SPAN-1:0]                span_valid;
   logic        [     TERMS-1:0]                in_window;
+  logic        [    GROUPS-1:0][    TERMS-1:0] take;
+  logic        [    GROUPS-1:0][    TERMS-1:0] take_r;
 
   logic signed [    GROUPS-1:0][   WSUM_W-1:0] neg_re_x;
   logic signed [    GROUPS-1:0][   WSUM_W-1:0] neg_im_x;
@@ -155,15 +157,17 @@ module bcr_cpe
     z_prev_y_r <= z_cur_y_r[LANES-1-:BACK];
   end
 
-  // previous, current and next beat of the same burst
-  assign win_cur    = stage_ctl[WIN_AT-1];
-  assign prev_count = stage_ctl[WIN_AT].count;
-  assign next_count = stage_ctl[WIN_AT-2].count;
-  assign prev_ok    = !win_cur.first && stage_valid[WIN_AT] && !stage_ctl[WIN_AT].last;
-  assign next_ok    = !win_cur.last && stage_valid[WIN_AT-2] && !stage_ctl[WIN_AT-2].first;
-
   assign span_x   = {z_new_x[AHEAD-1:0], z_cur_x_r, z_prev_x_r};
   assign span_y   = {z_new_y[AHEAD-1:0], z_cur_y_r, z_prev_y_r};
+
+  // take mask of the previous, current and next beat of the same burst
+  // it is decoded a stage early and registered, because the decode and the window sum together
+  // do not fit in one cycle
+  assign win_cur    = stage_ctl[WIN_AT-2];
+  assign prev_count = stage_ctl[WIN_AT-1].count;
+  assign next_count = stage_ctl[WIN_AT-3].count;
+  assign prev_ok    = !win_cur.first && stage_valid[WIN_AT-1] && !stage_ctl[WIN_AT-1].last;
+  assign next_ok    = !win_cur.last && stage_valid[WIN_AT-3] && !stage_ctl[WIN_AT-3].first;
 
   always_comb begin
     for (int pos = 0; pos < BACK; pos++) begin
@@ -178,6 +182,13 @@ module bcr_cpe
     for (int term = 0; term < TERMS; term++) begin
       in_window[term] = (term >= L_MAX - int'(win_cur.l)) && (term <= L_MAX + int'(win_cur.l));
     end
+    for (int group = 0; group < GROUPS; group++) begin
+      take[group] = span_valid[GROUP*group+:TERMS] & in_window;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    take_r <= take;
   end
 
   // window sums, angles and tracks per group
@@ -187,7 +198,7 @@ module bcr_cpe
     bcr_cpe_wsum u_wsum_x (
         .i_clk   (i_clk),
         .i_z     (span_x[FIRST_POS+:TERMS]),
-        .i_take  (span_valid[FIRST_POS+:TERMS] & in_window),
+        .i_take  (take_r[group]),
         .o_neg_re(neg_re_x[group]),
         .o_neg_im(neg_im_x[group])
     );
@@ -195,7 +206,7 @@ module bcr_cpe
     bcr_cpe_wsum u_wsum_y (
         .i_clk   (i_clk),
         .i_z     (span_y[FIRST_POS+:TERMS]),
-        .i_take  (span_valid[FIRST_POS+:TERMS] & in_window),
+        .i_take  (take_r[group]),
         .o_neg_re(neg_re_y[group]),
         .o_neg_im(neg_im_y[group])
     );
