@@ -8,7 +8,8 @@ module bcr_nco_rot
     output cplx_t                   o_sym
 );
 
-  localparam int SUM_W = SYM_W + LUT_W + 1;
+  localparam int TERM_W = SYM_W + LUT_W;
+  localparam int SUM_W = TERM_W + 1;
   localparam logic signed [SUM_W-1:0] ROUND = SUM_W'(1 << (ROT_SHIFT - 1));
   localparam logic signed [SUM_W-1:0] OUT_MAX = SUM_W'(SYM_MAX);
   localparam logic signed [SUM_W-1:0] OUT_MIN = SUM_W'(SYM_MIN);
@@ -23,28 +24,37 @@ module bcr_nco_rot
     return sym_t'(value);
   endfunction
 
-  logic signed [SUM_W-1:0] re;
-  logic signed [SUM_W-1:0] im;
-  logic signed [SUM_W-1:0] cos_ext;
-  logic signed [SUM_W-1:0] sin_ext;
-  logic signed [SUM_W-1:0] re_r;
-  logic signed [SUM_W-1:0] im_r;
+  logic signed [TERM_W-1:0] re;
+  logic signed [TERM_W-1:0] im;
+  logic signed [TERM_W-1:0] cos_ext;
+  logic signed [TERM_W-1:0] sin_ext;
+  logic signed [TERM_W-1:0] re_cos_r;
+  logic signed [TERM_W-1:0] im_sin_r;
+  logic signed [TERM_W-1:0] im_cos_r;
+  logic signed [TERM_W-1:0] re_sin_r;
+  logic signed [ SUM_W-1:0] re_sum;
+  logic signed [ SUM_W-1:0] im_sum;
 
-  // multiply by cos - j sin
-  assign re      = SUM_W'(i_sym.i);
-  assign im      = SUM_W'(i_sym.q);
-  assign cos_ext = SUM_W'(i_cos);
-  assign sin_ext = SUM_W'(i_sin);
+  // products of the multiply by cos - j sin
+  assign re      = TERM_W'(i_sym.i);
+  assign im      = TERM_W'(i_sym.q);
+  assign cos_ext = TERM_W'(i_cos);
+  assign sin_ext = TERM_W'(i_sin);
 
   always_ff @(posedge i_clk) begin
-    re_r <= re * cos_ext + im * sin_ext + ROUND;
-    im_r <= im * cos_ext - re * sin_ext + ROUND;
+    re_cos_r <= re * cos_ext;
+    im_sin_r <= im * sin_ext;
+    im_cos_r <= im * cos_ext;
+    re_sin_r <= re * sin_ext;
   end
 
-  // scale and saturate
+  // sum, scale and saturate
+  assign re_sum = SUM_W'(re_cos_r) + SUM_W'(im_sin_r) + ROUND;
+  assign im_sum = SUM_W'(im_cos_r) - SUM_W'(re_sin_r) + ROUND;
+
   always_ff @(posedge i_clk) begin
-    o_sym.i <= saturate(re_r >>> ROT_SHIFT);
-    o_sym.q <= saturate(im_r >>> ROT_SHIFT);
+    o_sym.i <= saturate(re_sum >>> ROT_SHIFT);
+    o_sym.q <= saturate(im_sum >>> ROT_SHIFT);
   end
 
 endmodule
