@@ -146,12 +146,14 @@ Pipelines
        ratio, reliability and table access
    * - bcr_nco
      - 5
-     - step and base accumulator, lane phases, lookup, two derotation stages
+     - step and base accumulator, lane phases, lookup, derotation products,
+       their sum with rounding and saturation
    * - bcr_cpe
      - 18
-     - fourth power, wait for the next beat, window sum, seven CORDIC stages,
-       three track stages, lookup, two derotation stages; the beats wait in
-       a 32-word RAM
+     - fourth power, wait for the next beat while the take mask of the
+       window is decoded and registered, window sum, seven CORDIC stages,
+       three track stages, lookup, derotation products, their sum with
+       rounding and saturation; the beats wait in a 32-word RAM
    * - bcr_sync
      - 1 for the beats, 4 more for the decision
      - per-lane correlation terms, two reduction stages, decision
