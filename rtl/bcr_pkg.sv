@@ -276,7 +276,7 @@ package bcr_pkg;
     side_t side;
   } pipe_side_t;
 
-  // lanes in use; a lane count of 0 or above LANES on the last beat means a full beat
+  // lanes in use, every lane but on a last beat with a count of 1 to LANES
   function automatic logic [LANE_CNT_W-1:0] lane_count(input logic last,
                                                        input logic [LANE_CNT_W-1:0] lanes);
     if (!last || lanes == '0 || lanes > LANE_CNT_W'(LANES)) begin
