@@ -344,6 +344,16 @@ module bcr_ingress
   assign o_dl_side = line_out.side;
   assign o_dl_data = line_out.data;
 
+  // checks
+  // Synthesis leaves out the check state below. Proof readers define
+  // SYNTHESIS as well, so FORMAL keeps the section for them.
+`ifndef SYNTHESIS
+  `define BCR_INGRESS_CHECKS
+`elsif FORMAL
+  `define BCR_INGRESS_CHECKS
+`endif
+
+`ifdef BCR_INGRESS_CHECKS
   // check state
   localparam int COUNT_W = 16;
   localparam int SHADOW_W = $clog2(LINE_DELAY + 1);
@@ -445,7 +455,6 @@ module bcr_ingress
     end
   end
 
-  // checks
 `ifdef FORMAL
   a_cfg_legal :
   assert property (@(posedge i_clk) !i_rst_n || !take_start
@@ -628,5 +637,7 @@ module bcr_ingress
   a_tap_desc :
   assert property (p_tap_desc);
 `endif
+`endif
+  `undef BCR_INGRESS_CHECKS
 
 endmodule
