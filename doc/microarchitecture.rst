@@ -129,8 +129,7 @@ Pipelines
    * - bcr_ingress
      - 2 to the tap, DELAY_BEATS to the delay-line output
      - input register with the framing decision, look-ahead register that
-       decides the last beat, delay-line write register, RAM of
-       DELAY_BEATS - 4 words, output register
+       decides the last beat, RAM of DELAY_BEATS - 2 words
    * - bcr_pow4
      - 2 to the fourth powers, 3 more for C(0)
      - first squaring, second squaring with the window-store write, two
@@ -160,6 +159,18 @@ Pipelines
      - buffer write, read, rotation and output register; a burst's head
        waits for its decision
 
+bcr_ingress keeps two register stages of the full beat, and its RAM does the
+rest of the delay. The input register is kept for the port timing. An input
+can arrive late in the cycle (see Port timing in the Bursa-CR interface
+specification), and the framing decision it feeds enables every bit of the
+look-ahead register, so the decision starts from registers. The look-ahead
+register is needed by the function, because a beat must wait one cycle to
+learn whether it ends its burst. It drives the window tap and the RAM's write
+port. The RAM is read straight into bcr_nco, which registers the beat in its
+first stage, so the delay line has no register of its own on either side of
+the RAM. The RAM holds DELAY_BEATS - 2 words, and the latency from the input
+port stays at DELAY_BEATS.
+
 With ``tready`` high, a burst's first output beat leaves
 ``DELAY_BEATS + (S + 1) * 64/LANES + 30`` cycles after its first input beat
 (191 at production with S = 0). This figure is added up from the unit
@@ -183,7 +194,7 @@ Memories
      - implementation
    * - delay line
      - bcr_ingress
-     - 156 x 2,587 (valid, sideband, data)
+     - 158 x 2,587 (valid, sideband, data)
      - bcr_ram_1r1w, register-file tiles
    * - window store
      - bcr_pow4
@@ -211,7 +222,9 @@ tiles ASAP7 fakeregfile macros (32x46 up to 32 words, 64x64 up to 64 words,
 128x64 above) and bcr_ram_1p tiles fakeram7_256x32. Both have a registered
 read with one cycle of latency, and the read data holds until the next read. bcr_ram_1r1w forwards the write data when
 the address being written is read in the same cycle, so the macro's own
-behavior in that case never shows. The output of bcr_ram_1p is undefined in
+behavior in that case never shows. The delay line and the CPE delay never
+read the word being written, so they leave the forwarding register out, and
+an assertion in the wrapper checks that the two addresses differ. The output of bcr_ram_1p is undefined in
 the cycle after a write. The simulation models of the macros are in
 ``dv/models``. The record slots, the job-end queue and the other small
 tables use flops.

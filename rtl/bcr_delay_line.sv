@@ -12,13 +12,13 @@ module bcr_delay_line #(
     output logic [WIDTH-1:0] o_data
 );
 
-  // write register, ram, output register
-  localparam int DEPTH = DELAY - 2;
+  // one word per cycle of delay, the last in the ram's read register
+  localparam int DEPTH = DELAY;
   localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int WORD_W = WIDTH + 1;
 
   if (DEPTH < 2) begin : g_bad_delay
-    $error("bcr_delay_line: DELAY %0d is under 4", DELAY);
+    $error("bcr_delay_line: DELAY %0d is under 2", DELAY);
   end
 
   typedef struct packed {
@@ -26,27 +26,10 @@ module bcr_delay_line #(
     logic [WIDTH-1:0] data;
   } word_t;
 
-  // write register
-  logic              write_valid_r;
-  logic  [WIDTH-1:0] write_data_r;
-  word_t             write_word;
+  word_t write_word;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      write_valid_r <= 1'b0;
-    end else begin
-      write_valid_r <= i_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      write_data_r <= i_data;
-    end
-  end
-
-  assign write_word.valid = write_valid_r;
-  assign write_word.data  = write_data_r;
+  assign write_word.valid = i_valid;
+  assign write_word.data  = i_data;
 
   // pointers and fill flag
   logic [ADDR_W-1:0] write_addr_r;
@@ -79,11 +62,12 @@ module bcr_delay_line #(
   word_t read_word;
 
   // Writes wait for the end of reset because the pointer is unknown before
-  // the first reset edge.
-
+  // the first reset edge. A read never meets the write, so the ram needs no
+  // bypass register.
   bcr_ram_1r1w #(
-      .WIDTH(WORD_W),
-      .DEPTH(DEPTH)
+      .WIDTH (WORD_W),
+      .DEPTH (DEPTH),
+      .BYPASS(1'b0)
   ) u_ram (
       .i_clk  (i_clk),
       .i_we   (i_rst_n),
@@ -94,26 +78,9 @@ module bcr_delay_line #(
       .o_rdata(read_word)
   );
 
-  // output register
-  logic             out_valid_r;
-  logic [WIDTH-1:0] out_data_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_valid_r <= 1'b0;
-    end else begin
-      out_valid_r <= read_ok_r && read_word.valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (read_ok_r && read_word.valid) begin
-      out_data_r <= read_word.data;
-    end
-  end
-
-  assign o_valid = out_valid_r;
-  assign o_data  = out_data_r;
+  // output straight from the ram's read register
+  assign o_valid = read_ok_r && read_word.valid;
+  assign o_data  = read_word.data;
 
   // checks
 `ifdef FORMAL

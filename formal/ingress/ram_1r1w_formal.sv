@@ -1,7 +1,8 @@
 module bcr_ram_1r1w #(
     parameter int WIDTH  = 64,
     parameter int DEPTH  = 64,
-    parameter int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter bit BYPASS = 1'b1
 ) (
     input  logic              i_clk,
     input  logic              i_we,
@@ -31,12 +32,14 @@ module bcr_ram_1r1w #(
     end
   end
 
-  assign o_rdata = bypass_r ? bypass_data_r : rdata_r;
+  assign o_rdata = (BYPASS && bypass_r) ? bypass_data_r : rdata_r;
 
   // checks
   a_waddr_range :
   assert property (@(posedge i_clk) !i_we || (int'(i_waddr) < DEPTH));
   a_raddr_range :
   assert property (@(posedge i_clk) !i_re || (int'(i_raddr) < DEPTH));
+  a_no_bypass :
+  assert property (@(posedge i_clk) BYPASS || !(i_we && i_re) || (i_raddr != i_waddr));
 
 endmodule
