@@ -214,13 +214,25 @@ module bcr_regs
   assign o_pready = reg_done || (o_tbl_req && i_tbl_ack);
   assign o_pslverr = reg_done && (write_error || read_error);
 
+  // counter read, over the counters alone
+  logic [31:0] counter_rdata;
+
+  always_comb begin
+    counter_rdata = '0;
+    for (int index = 0; index < COUNTERS; index++) begin
+      if (counter_index == 4'(index)) begin
+        counter_rdata = counter_r[index];
+      end
+    end
+  end
+
   // read mux
   always_comb begin
     o_prdata = '0;
     if (is_table) begin
       o_prdata = i_tbl_rdata;
     end else if (is_counter) begin
-      o_prdata = counter_r[counter_index];
+      o_prdata = counter_rdata;
     end else if (is_tbl_valid) begin
       o_prdata = i_tbl_valid[32*tbl_word_index+:32];
     end else if (is_sync_word) begin
