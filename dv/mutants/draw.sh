@@ -12,7 +12,7 @@ units="bcr_ingress unit/ingress/random_1 bcr_ingress bcr_delay_line
 bcr_pow4 unit/xcorr/basic bcr_pow4 bcr_xcorr_csa bcr_xcorr_acc
 bcr_xcorr unit/xcorr/basic bcr_xcorr bcr_xcorr_mac
 bcr_solve unit/solve/mixed_1 bcr_solve bcr_solve_dot bcr_solve_fifo bcr_solve_pass bcr_solve_queue
-bcr_nco unit/nco/random bcr_nco bcr_nco_lut bcr_nco_phase bcr_nco_rot
+bcr_nco unit/nco/random bcr_nco bcr_nco_lut bcr_nco_phase bcr_nco_rot bcr_side_pipe
 bcr_cpe unit/cpe/mixed bcr_cpe bcr_cordic bcr_cpe_delay bcr_cpe_pow4 bcr_cpe_track bcr_cpe_wsum
 bcr_sync unit/sync/mixed bcr_sync bcr_sync_corr
 bcr_egress unit/egress/random bcr_egress bcr_egress_slots
