@@ -40,13 +40,13 @@ lint-unit:
 	@test -n "$(UNIT)" || { echo "usage: make lint-unit UNIT=bcr_name [LINT_BUILD=prod]"; exit 2; }
 	@status=0; $(call lint_build,$(LINT_BUILD),$(UNIT)) exit $$status
 
-# the Verilator builds always carry line and branch coverage for make coverage
+# the Verilator builds always carry line, branch and user coverage for make coverage
 COVERAGE ?= 1
 
 test:
 	python3 tools/run_tests.py --sim $(SIM) $(if $(filter 1,$(COVERAGE)),--coverage) $(TESTS)
 
-# coverage of rtl/ from the coverage.dat of every Verilator test
+# coverage of rtl/ and the cover points from the coverage.dat of every Verilator test
 coverage:
 	python3 dv/coverage/report.py --min 90
 

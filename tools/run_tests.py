@@ -171,7 +171,7 @@ def build_verilator(directory, build, jobs, limit, coverage):
     command = ["verilator", *VERILATOR_FLAGS, "-f", sim_file(directory), "--top-module", "tb",
                "-Mdir", str(obj), "-o", "Vtb", "--build-jobs", str(jobs)]
     if coverage:
-        command.append("--coverage-line")
+        command += ["--coverage-line", "--coverage-user"]
     env = os.environ.copy()
 
     # every build compiles the same runtime library, which ccache then takes from the first
@@ -311,7 +311,7 @@ def main():
     parser.add_argument("--build-timeout", type=float, default=900.0, help="seconds a build")
     parser.add_argument("--list", action="store_true", help="list the tests and stop")
     parser.add_argument("--coverage", action="store_true",
-                        help="build Verilator with line and branch coverage")
+                        help="build Verilator with line, branch and user coverage")
     parser.add_argument("--dv", type=Path, default=DV, help="folder searched for tests.txt")
     parser.add_argument("--build", type=Path, default=BUILD_ROOT, help="folder for the test builds")
     args = parser.parse_args()
