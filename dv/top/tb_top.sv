@@ -69,6 +69,7 @@ module tb;
   );
 
   bind bcr_top tb_port_checks u_port_checks (.*);
+  bind bcr_top tb_cover u_cover (.*);
 
   always #1 clk = ~clk;
 

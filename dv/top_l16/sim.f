@@ -2,4 +2,5 @@
 -f dv/models/models.f
 dv/top/tb_pkg.sv
 dv/top/tb_port_checks.sv
+dv/top/tb_cover.sv
 dv/top/tb_top.sv
