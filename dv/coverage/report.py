@@ -9,6 +9,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 RANGE_RE = re.compile(r"^(\d+)(?:-(\d+))?$")
+COVER_KINDS = ("covergroup", "user")
 PROPERTY_RE = re.compile(r"^\s*property\b.*?^\s*endproperty\b", re.M | re.S)
 
 
@@ -62,6 +63,7 @@ def span_lines(text, line):
 def read_points(path):
     points = defaultdict(int)
     spans = {}
+    cover = defaultdict(int)
     for number, raw in enumerate(path.read_text(errors="replace").splitlines(), 1):
         if not raw.startswith("C "):
             continue
@@ -69,12 +71,60 @@ def read_points(path):
         if not match:
             sys.exit(f"{path} line {number} not understood")
         fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+        if fields.get("t") in COVER_KINDS:
+            cover[fields["h"]] += int(match.group(2))
+            continue
         # a point is one place in the source, summed over every instance and parameter set
         key = (fields["f"], int(fields["l"]), fields.get("n", ""), fields.get("t", ""),
                fields.get("o", ""))
         points[key] += int(match.group(2))
         spans[key] = span_lines(fields.get("S", ""), key[1])
-    return points, spans
+    return points, spans, cover
+
+
+def read_cover_waivers(path):
+    waivers = []
+    problems = []
+    if not path.is_file():
+        return waivers, problems
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        parts = line.split(None, 1)
+        if len(parts) < 2:
+            problems.append(f"{path.name} line {number}: a point and a reason are needed")
+            continue
+        waivers.append({"point": parts[0], "reason": parts[1], "where": f"{path.name} line {number}",
+                        "used": 0})
+    return waivers, problems
+
+
+def report_cover(cover, waivers, out):
+    # every bin of the testbench covergroups, summed over every test and build
+    problems = []
+    unhit = []
+    rows = []
+    for name in sorted(cover):
+        count = cover[name]
+        matched = [item for item in waivers if fnmatch.fnmatchcase(name, item["point"])]
+        for item in matched:
+            item["used"] += 1
+            if count:
+                problems.append(f"{item['where']}: {name} is waived but was hit {count} times")
+        note = f"waived: {matched[0]['reason']}" if matched and not count else ""
+        if not count and not matched:
+            unhit.append(name)
+            note = "not hit"
+        rows.append(f"{name:52} {count:10}  {note}".rstrip())
+    for item in waivers:
+        if not item["used"]:
+            problems.append(f"{item['where']}: matches no cover point")
+    (out / "cover_points.txt").write_text("\n".join(rows) + "\n")
+    print(f"{'cover point':52} {'hits':>10}")
+    for row in rows:
+        print(row)
+    return unhit, problems
 
 
 def percent(hit, total):
@@ -86,6 +136,8 @@ def main():
     parser.add_argument("--data", type=Path, default=ROOT / "build" / "tests" / "verilator")
     parser.add_argument("--out", type=Path, default=ROOT / "build" / "coverage")
     parser.add_argument("--waivers", type=Path, default=ROOT / "lint" / "coverage_waivers.txt")
+    parser.add_argument("--cover-waivers", type=Path,
+                        default=ROOT / "lint" / "cover_point_waivers.txt")
     parser.add_argument("--rtl", default="rtl/")
     parser.add_argument("--min", type=float, default=90.0, help="percent, lines and branches")
     args = parser.parse_args()
@@ -120,7 +172,7 @@ def main():
     lines = defaultdict(int)
     branches = {}
     waived = defaultdict(int)
-    points, point_lines = read_points(merged)
+    points, point_lines, cover = read_points(merged)
     for key, count in points.items():
         name, line, column, kind, label = key
         if not name.startswith(args.rtl):
@@ -181,17 +233,38 @@ def main():
                 handle.write(f"{name}:{line} {label} (line hit)\n")
     print(f"uncovered lines and branches: {(args.out / 'uncovered.txt').relative_to(ROOT)}")
 
+    cover_waivers, cover_problems = read_cover_waivers(args.cover_waivers)
+    if cover:
+        unhit, more = report_cover(cover, cover_waivers, args.out)
+        cover_problems += more
+    else:
+        unhit = []
+        cover_problems.append("no cover point in the coverage data; the top-level tests must run "
+                              "in Verilator with coverage")
+
     status = 0
+    for problem in cover_problems:
+        print(f"cover points: {problem}")
+        status = 1
+    if unhit:
+        print(f"FAIL cover points: {len(unhit)} of {len(cover)} not hit and not waived: "
+              + " ".join(unhit))
+        status = 1
+    elif cover and not cover_problems:
+        hit = sum(1 for count in cover.values() if count)
+        print(f"PASS cover points: {hit} of {len(cover)} hit, the rest waived")
+
+    line_status = 0
     for problem in problems:
         print(f"waivers: {problem}")
-        status = 1
+        line_status = 1
     for what, value in (("lines", line_percent), ("branches", branch_percent)):
         if value < args.min:
             print(f"FAIL coverage: {what} {value:.1f}% is under {args.min:.0f}%")
-            status = 1
-    if not status:
+            line_status = 1
+    if not line_status:
         print(f"PASS coverage: lines {line_percent:.1f}%, branches {branch_percent:.1f}%")
-    return status
+    return status or line_status
 
 
 if __name__ == "__main__":
