@@ -23,16 +23,16 @@ CI targets
      - any warning
    * - ``make test``
      - every test of every ``tests.txt`` under ``dv/``, in both simulators,
-       with the Verilator builds carrying line and branch coverage
+       with the Verilator builds carrying line, branch and user coverage
      - a test fails that is not a listed known issue
    * - ``make elab``
      - the elaboration check of the production build
      - any error
    * - ``make coverage``
      - merges the coverage data that ``make test`` left and reports it for
-       ``rtl/*.sv``
-     - lines or branches under 90%, or a waiver that is malformed, unused or
-       hit
+       ``rtl/*.sv`` and for the cover points of the top-level testbench
+     - lines or branches under 90%, a cover point neither hit nor waived, or
+       a waiver that is malformed, unused or hit
    * - ``make formal``
      - the CI set of proofs, eight at a time
      - any result other than PASS, including a time-out (1800 s a task)
@@ -47,7 +47,8 @@ Coverage
 
 The Verilator test binaries are built with ``--coverage-line``, which places a
 counter on every procedural block and on every arm of an ``if`` and a
-``case``. Each test writes ``coverage.dat`` into its own build folder.
+``case``, and with ``--coverage-user``, which counts the bins of the
+testbench covergroups. Each test writes ``coverage.dat`` into its own build folder.
 ``make coverage`` merges every ``coverage.dat`` under
 ``build/tests/verilator`` and counts only sources under ``rtl/``, so the
 testbenches and the macro models are left out. A point is counted once for its
@@ -62,8 +63,7 @@ Note that ``make coverage`` reads whatever ``make test`` left in
 versions. CI starts from an empty ``build/tests``.
 
 Continuous assignments carry no point in Verilator 5.052, so they are outside
-both figures. Expression, toggle and FSM coverage are not measured, and the
-cover points of the test plan are not yet collected by this target.
+both figures. Expression, toggle and FSM coverage are not measured.
 
 Exclusions are listed in ``lint/coverage_waivers.txt``, one a line, with the
 file (or a pattern), the lines and the reason. ``make coverage`` fails on an
@@ -282,6 +282,79 @@ The packages (``bcr_pkg.sv``, ``bcr_sincos_pkg.sv``, ``bcr_solve_pkg.sv`` and
 Why each place is not reached has not been examined yet. Note that
 ``times_small`` is called only with the loop index as its factor, so its arms
 may have been folded away by Verilator rather than left unexercised.
+
+Cover points
+^^^^^^^^^^^^
+
+The cover points of the test plan are covergroups in ``dv/top/tb_cover.sv``,
+a module that every top-level build binds to ``bcr_top``. It watches the ports
+only. Per-burst facts come from its own tracking of the input framing and from
+the output record, and the settings of a burst come from the APB writes it
+has seen, with the capture rules of the interface specification (section
+Configuration during traffic). A burst whose setting the specification leaves
+open is left out of the setting bins. Each bin is sampled when its event is
+seen, so its count is the number of events.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 50 34
+
+   * - covergroup
+     - bins
+     - sampled
+   * - ``cg_framing``
+     - beat with no open burst, start fewer than 3 cycles after an accepted
+       start, beat of a discarded burst, truncation by a start, by an early
+       start and by an idle cycle
+     - on each framing event at the input port
+   * - ``cg_record``
+     - each fallback reason, reliable estimate written to the table, stored
+       value applied, nothing stored, rotations 0 to 3 and sync absent on X
+       and on Y, a non-zero slip count, last-beat lanes of 1, 2 to LANES-2,
+       LANES-1 and LANES, truncated and overrun records, a burst shorter
+       than its N, N of 256 and 1,024 and M of 1, odd and M_MAX on an
+       estimated burst, L of 4 and 16
+     - on each ``tlast`` beat accepted at the output
+   * - ``cg_stall``
+     - stalls of 1, 15 to 17 and 32 cycles
+     - when a stall ends
+   * - ``cg_buffer``
+     - buffer full, a burst that lost beats, a lost burst
+     - when seen at the output
+   * - ``cg_apb``
+     - source table access with a wait state, PSLVERR on a write and on a
+       read
+     - at the end of each access
+   * - ``cg_irq``
+     - each STATUS bit, read as set while enabled and with ``o_irq`` high
+     - on each STATUS read
+   * - ``cg_reset``
+     - reset with a burst open at the input, reset with output still due,
+       input beat and APB access in the first cycle after reset
+     - at reset and in the first cycle after it
+
+A stall is a run of cycles with ``o_m_tvalid`` high and ``i_m_tready`` low.
+The full buffer is inferred from the ports, because no internal signal is
+named for it. A beat accepted at the input reaches the output buffer between
+DELAY_BEATS cycles and the first-beat latency bound later
+(``DELAY_BEATS + SYNC_WAIT + 48``), and it holds its entry until it leaves.
+The bin is hit when, within one stall, the waiting beat and the input beats
+certain to have reached the buffer during the stall number BUF_DEPTH or more.
+Some of them may have been dropped, which also means that the buffer was full.
+A wait on the source table is an access to an address from 0x400 to 0x7FC
+that sees ``o_pready`` low out of reset, because every other access completes
+without a wait state.
+
+``make coverage`` prints the hit count of every bin, summed over every
+Verilator test of every build, and writes the same table to
+``build/coverage/cover_points.txt``. It fails when a bin is neither hit nor
+waived, and when the coverage data holds no cover point at all, which means
+that the top-level tests were not run in Verilator with coverage. A bin that no
+stimulus can reach is waived in ``lint/cover_point_waivers.txt``, one a line,
+with the bin's full name (``cg_irq.source.seq_err``) and the reason. An entry
+without a reason, an entry that matches no bin and a waived bin that is hit
+fail the target. Poppy runs the same covergroups, but their counts are not
+collected from it.
 
 Formal proofs
 -------------
