@@ -463,10 +463,10 @@ module tb_cover
     out_open = 0;
   endfunction
 
-  // A beat accepted at the input reaches the output buffer between DELAY_BEATS and FIRST_OUT_MAX
-  // cycles later, and it keeps its entry until it leaves. While a stall lets no beat leave, the
-  // beats certain to have arrived in it, and the beat that waits, fill the buffer once they reach
-  // BUF_DEPTH. Some of them may have been dropped, which also means the buffer was full.
+  // No internal signal marks a full buffer, so it is inferred from the ports. A beat reaches the
+  // buffer DELAY_BEATS to FIRST_OUT_MAX cycles after the input port and holds its entry until it
+  // leaves, so once the waiting beat and the beats certain to have arrived during the stall number
+  // BUF_DEPTH, the buffer has filled, or dropped beats because it was full.
   function automatic void track_stall();
     int first;
     int last;
