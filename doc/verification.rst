@@ -82,10 +82,10 @@ entry without a reason and on an entry that matches no point.
        counts it, although the assertions that use the property are checked in
        both simulators. The target fails if one of these points is ever hit.
 
-The figures below were measured by ``make coverage`` after a full
-``make test`` of all 200 tests in Verilator. The target is 90% of lines and of
-branches, and both totals meet it. Without the property waiver the line total
-is 84.9% (1884 of 2219), while the branch total is unchanged.
+The figures below were measured by ``make coverage`` after a run of all 204
+tests in Verilator with coverage. The target is 90% of lines and of branches,
+and both totals meet it. Without the property waiver the line total is 84.6%
+(1857 of 2194), while the branch total is unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -106,11 +106,6 @@ is 84.9% (1884 of 2219), while the branch total is unchanged.
      - 98.5
      - 17/18
      - 94.4
-   * - ``rtl/bcr_cpe_cordic.sv``
-     - 27/27
-     - 100.0
-     - 4/4
-     - 100.0
    * - ``rtl/bcr_cpe_delay.sv``
      - 13/13
      - 100.0
@@ -252,9 +247,9 @@ is 84.9% (1884 of 2219), while the branch total is unchanged.
      - 18/18
      - 100.0
    * - **total**
-     - 1884/1910
+     - 1857/1883
      - 98.6
-     - 582/592
+     - 578/588
      - 98.3
 
 The packages (``bcr_pkg.sv``, ``bcr_sincos_pkg.sv``, ``bcr_solve_pkg.sv`` and
@@ -269,7 +264,7 @@ The packages (``bcr_pkg.sv``, ``bcr_sincos_pkg.sv``, ``bcr_solve_pkg.sv`` and
    * - ``bcr_cpe_pow4.sv`` 21-35, ``bcr_pow4.sv`` 57-71,
        ``bcr_nco_rot.sv`` 17-21
      - the saturating arms of the rounding and saturation functions
-   * - ``bcr_cpe.sv`` 58-59, ``bcr_nco.sv`` 35-36
+   * - ``bcr_cpe.sv`` 62-63, ``bcr_nco.sv`` 35-36
      - the full-beat arm of ``lane_count`` (not the last beat, or a lane count
        of 0 or above LANES)
    * - ``bcr_nco_phase.sv`` 30-37
@@ -309,7 +304,8 @@ seen, so its count is the number of events.
      - on each framing event at the input port
    * - ``cg_record``
      - each fallback reason, reliable estimate written to the table, stored
-       value applied, nothing stored, rotations 0 to 3 and sync absent on X
+       value applied, nothing stored, an estimate applied by a later fallback
+       of its source, rotations 0 to 3 and sync absent on X
        and on Y, a non-zero slip count, last-beat lanes of 1, 2 to LANES-2,
        LANES-1 and LANES, truncated and overrun records, a burst shorter
        than its N, N of 256 and 1,024 and M of 1, odd and M_MAX on an
