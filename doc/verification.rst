@@ -334,9 +334,10 @@ The full buffer is inferred from the ports, because no internal signal is
 named for it. A beat accepted at the input reaches the output buffer between
 DELAY_BEATS cycles and the first-beat latency bound later
 (``DELAY_BEATS + SYNC_WAIT + 48``), and it holds its entry until it leaves.
-The bin is hit when, within one stall, the waiting beat and the input beats
-certain to have reached the buffer during the stall number BUF_DEPTH or more.
-Some of them may have been dropped, which also means that the buffer was full.
+The bin is hit when, while ``i_m_tready`` stays low, the beat that waited as it
+fell and the input beats certain to have reached the buffer since then number
+BUF_DEPTH or more. Some of them may have been dropped, which also means that
+the buffer was full.
 A wait on the source table is an access to an address from 0x400 to 0x7FC
 that sees ``o_pready`` low out of reset, because every other access completes
 without a wait state.

@@ -112,8 +112,10 @@ module tb_cover
   bit out_open = 0;
   int out_beats = 0;
   int stall_length = 0;
-  int stall_start = 0;
-  bit stall_full = 0;
+  bit ready_low = 0;
+  int ready_low_start = 0;
+  bit waiting_at_start = 0;
+  bit fill_seen = 0;
   bit apb_waited = 0;
 
   // sampled values
@@ -463,37 +465,46 @@ module tb_cover
     out_open = 0;
   endfunction
 
-  // No internal signal marks a full buffer, so it is inferred from the ports. A beat reaches the
-  // buffer DELAY_BEATS to FIRST_OUT_MAX cycles after the input port and holds its entry until it
-  // leaves, so once the waiting beat and the beats certain to have arrived during the stall number
-  // BUF_DEPTH, the buffer has filled, or dropped beats because it was full.
   function automatic void track_stall();
-    int first;
-    int last;
-    int arrived;
-    if (!(o_m_tvalid && !i_m_tready)) begin
+    if (o_m_tvalid && !i_m_tready) begin
+      stall_length++;
+    end else begin
       if (stall_length > 0) begin
         stall_cover.sample();
       end
       stall_length = 0;
+    end
+  endfunction
+
+  // No internal signal marks a full buffer, so it is inferred from the ports. A beat reaches the
+  // buffer DELAY_BEATS to FIRST_OUT_MAX cycles after the input port and holds its entry until it
+  // leaves, so once the beat waiting as tready falls and the beats certain to have arrived while it
+  // stays low number BUF_DEPTH, the buffer has filled, or dropped beats because it was full.
+  function automatic void track_fill();
+    int first;
+    int last;
+    int arrived;
+    if (i_m_tready) begin
+      ready_low = 0;
       return;
     end
 
-    if (stall_length == 0) begin
-      stall_start = cycle;
-      stall_full  = 0;
+    if (!ready_low) begin
+      ready_low = 1;
+      ready_low_start = cycle;
+      waiting_at_start = o_m_tvalid;
+      fill_seen = 0;
     end
-    stall_length++;
-    first = stall_start - DELAY_BEATS;
+    first = ready_low_start - DELAY_BEATS;
     last  = cycle - FIRST_OUT_MAX;
     if (first < 0) first = 0;
     if (first < cycle - HISTORY + 1) first = cycle - HISTORY + 1;
-    if (stall_full || last < first) begin
+    if (fill_seen || last < first) begin
       return;
     end
     arrived = beats_before[(last+1)%HISTORY] - beats_before[first%HISTORY];
-    if (1 + arrived >= BUF_DEPTH) begin
-      stall_full = 1;
+    if (int'(waiting_at_start) + arrived >= BUF_DEPTH) begin
+      fill_seen = 1;
       note_buffer(EV_BUFFER_FULL);
     end
   endfunction
@@ -528,6 +539,7 @@ module tb_cover
     out_next = 0;
     out_open = 0;
     stall_length = 0;
+    ready_low = 0;
     apb_waited = 0;
   endfunction
 
@@ -548,6 +560,7 @@ module tb_cover
         track_output();
       end
       track_stall();
+      track_fill();
       cycle++;
     end
     prev_rst_n = i_rst_n;
