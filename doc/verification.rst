@@ -350,8 +350,8 @@ that the top-level tests were not run in Verilator with coverage. A bin that no
 stimulus can reach is waived in ``lint/cover_point_waivers.txt``, one a line,
 with the bin's full name (``cg_irq.source.seq_err``) and the reason. An entry
 without a reason, an entry that matches no bin and a waived bin that is hit
-fail the target. Poppy runs the same covergroups, but their counts are not
-collected from it.
+fail the target. The team simulator runs the same covergroups, but their
+counts are not collected from it.
 
 Formal proofs
 -------------
