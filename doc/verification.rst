@@ -47,14 +47,14 @@ Coverage
 
 The Verilator test binaries are built with ``--coverage-line``, which places a
 counter on every procedural block and on every arm of an ``if`` and a
-``case``, and with ``--coverage-user``, which counts the bins of the
-testbench covergroups. Each test writes ``coverage.dat`` into its own build folder.
+``case``, and with ``--coverage-user``, which counts the bins of the testbench
+covergroups. Each test writes ``coverage.dat`` into its own build folder.
 ``make coverage`` merges every ``coverage.dat`` under
-``build/tests/verilator`` and counts only sources under ``rtl/``, so the
-testbenches and the macro models are left out. A point is counted once for its
-place in the source, summed over every instance and parameter set. A line is
-covered when a block that spans it was entered, and a branch when its arm was
-taken. The report lists each file, the total, the sources under ``rtl/`` that
+``build/tests/verilator``. For lines and branches it counts only sources under
+``rtl/``, so the testbenches and the macro models are left out. A point is
+counted once for its place in the source, summed over every instance and
+parameter set. A line is covered when a block that spans it was entered, and a
+branch when its arm was taken. The report lists each file, the total, the sources under ``rtl/`` that
 hold no point, and every uncovered line and arm in
 ``build/coverage/uncovered.txt``.
 
