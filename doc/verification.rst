@@ -54,8 +54,8 @@ covergroups. Each test writes ``coverage.dat`` into its own build folder.
 ``rtl/``, so the testbenches and the macro models are left out. A point is
 counted once for its place in the source, summed over every instance and
 parameter set. A line is covered when a block that spans it was entered, and a
-branch when its arm was taken. The report lists each file, the total, the sources under ``rtl/`` that
-hold no point, and every uncovered line and arm in
+branch when its arm was taken. The report lists each file, the total, the
+sources under ``rtl/`` that hold no point, and every uncovered line and arm in
 ``build/coverage/uncovered.txt``.
 
 Note that ``make coverage`` reads whatever ``make test`` left in
