@@ -476,7 +476,7 @@ module tb_cover
     end
   endfunction
 
-  // No internal signal marks a full buffer, so it is inferred from the ports. A beat reaches the
+  // no internal signal marks a full buffer, so it is inferred from the ports. A beat reaches the
   // buffer DELAY_BEATS to FIRST_OUT_MAX cycles after the input port and holds its entry until it
   // leaves, so once the beat waiting as tready falls and the beats certain to have arrived while it
   // stays low number BUF_DEPTH, the buffer has filled, or dropped beats because it was full.

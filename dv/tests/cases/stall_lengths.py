@@ -13,7 +13,7 @@ def build(p, seed):
     sc.write_sync_word(sc.now + 2, word)
     sc.idle(40)
 
-    # Each stall starts after the burst's first beat must have left and well before its last,
+    # each stall starts after the burst's first beat must have left and well before its last,
     # so o_m_tvalid is high when tready falls. The backlog drains in the gap before the next
     # burst.
     first_out = p.delay_beats + p.sync_wait + 48
