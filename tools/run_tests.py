@@ -95,7 +95,7 @@ def run_test(test, sim, args, leader):
                                  "--build-jobs", str(max(1, args.jobs // 2))]
             env = dict(os.environ)
             env.setdefault("CCACHE_DIR", str(ROOT / "build/ccache"))
-            outcome = run(build + ["--coverage-line"] * args.coverage, build_log,
+            outcome = run(build + ["--coverage-line", "--coverage-user"] * args.coverage, build_log,
                           time.monotonic() + args.build_timeout, env)
             args.builds[test["directory"]] = outcome and (
                 f"verilator build {outcome}, see {os.path.relpath(build_log)}")
@@ -147,7 +147,8 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=float, default=300.0, help="seconds a test")
     parser.add_argument("--build-timeout", type=float, default=900.0, help="seconds a build")
-    parser.add_argument("--coverage", action="store_true", help="Verilator builds with coverage")
+    parser.add_argument("--coverage", action="store_true",
+                        help="Verilator builds with line, branch and user coverage")
     parser.add_argument("--build", type=Path, default=ROOT / "build/tests", help="build folder")
     parser.add_argument("--list", action="store_true", help="list the tests and stop")
     args = parser.parse_args()
