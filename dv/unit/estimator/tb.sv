@@ -425,6 +425,8 @@ module tb;
   int     stored_jobs;
   int     short_jobs;
   int     lag_pairs;
+  int     from_table;
+  int     no_stored;
   int     outcome     [3];
   int     latency_max;
   int     latency_idle_max;
@@ -433,7 +435,11 @@ module tb;
   int     valid_src   [$];
 
   function automatic string lag_text(input lag_sum_t sum);
-    return $sformatf("(%0d, %0d)", $signed(sum.i), $signed(sum.q));
+    longint re_part;
+    longint im_part;
+    re_part = longint'($signed(sum.i));
+    im_part = longint'($signed(sum.q));
+    return $sformatf("(%0d, %0d)", re_part, im_part);
   endfunction
 
   always @(posedge clk) begin
@@ -591,6 +597,10 @@ module tb;
               "burst %0d fallback %0d reason %0d no_stored %0d, expected %0d %0d %0d", b,
               res.res.fallback, res.res.reason, res.res.no_stored, b_fallback[b], b_reason[b],
               b_no_stored[b]));
+        if (b_fallback[b] != 0) begin
+          if (b_no_stored[b] != 0) no_stored++;
+          else from_table++;
+        end
         next_pop++;
       end
 
@@ -654,6 +664,8 @@ module tb;
     stored_jobs = 0;
     short_jobs = 0;
     lag_pairs = 0;
+    from_table = 0;
+    no_stored = 0;
     refused = 0;
     latency_max = 0;
     latency_idle_max = 0;
@@ -732,6 +744,7 @@ module tb;
 
     $display("%s: outcomes done %0d, busy %0d, short %0d, refused %0d", name, outcome[JOB_DONE],
              outcome[JOB_BUSY], outcome[JOB_SHORT], refused);
+    $display("%s: fallbacks to a stored estimate %0d, to zero %0d", name, from_table, no_stored);
     $display("%s: jobs live %0d, from the store %0d, short %0d, %0d lag pairs, %0d started beside another",
              name, live_jobs, stored_jobs, short_jobs, lag_pairs, overlaps);
     $display("%s: results up to %0d cycles after the window, %0d when idle at N 512 M 16, least slack %0d",

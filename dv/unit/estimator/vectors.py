@@ -97,7 +97,7 @@ def plan_edge(pl, count):
         freq = sign * EDGE * p.baud * (1 + rng.uniform(-0.03, 0.03))
         snr = rng.choice([None, 25.0])
         sym = pl.tone(n, freq=freq, snr_db=None if snr is None else float(snr))
-        pl.add(sym, n, m, gap=pl.quiet())
+        pl.add(sym, n, m, gap=pl.quiet())["freq"] = freq
 
 
 def plan_short(pl, count):
@@ -292,10 +292,17 @@ def hex64(value):
     return "%x" % (value & ((1 << 64) - 1))
 
 
-def write(p, sc, model, path):
+def write(p, sc, model, items, path):
     lines = [f"{p.lanes} {p.n_max} {p.m_max} {p.delay_beats} {len(model.bursts)}"]
-    counts = {"est": 0, "busy": 0, "short": 0, "refused": 0, "reliable": 0}
+    counts = {"est": 0, "busy": 0, "short": 0, "refused": 0, "reliable": 0, "stored": 0,
+              "no stored": 0, "wrapped": 0}
     for burst in model.bursts:
+        item = items[sc.tags[burst.t0]]
+        # past baud/8 the estimate wraps to the other side of the range
+        if burst.estimated and "freq" in item and (burst.est < 0) != (item["freq"] < 0):
+            counts["wrapped"] += 1
+        if burst.fallback:
+            counts["no stored" if burst.no_stored else "stored"] += 1
         sym = burst_symbols(p, sc, burst)
         window = sym[:, :burst.window]
         beats = max(1, -(-burst.window // p.lanes))
@@ -339,11 +346,13 @@ def main():
     p = params_from(args.define)
     planner = Planner(p, args.seed, args.case)
     PLANS[args.case](planner, args.bursts)
+    planned = [item["gap"] for item in planner.items]
     sc, model = settle(p, args.seed, args.case, planner.items)
+    moved = sum(1 for item, gap in zip(planner.items, planned) if item["gap"] != gap)
     os.makedirs(args.out, exist_ok=True)
-    counts = write(p, sc, model, os.path.join(args.out, "vectors.txt"))
+    counts = write(p, sc, model, planner.items, os.path.join(args.out, "vectors.txt"))
     print(f"{args.case}: {len(model.bursts)} bursts over {sc.now} cycles, " +
-          ", ".join(f"{k} {v}" for k, v in counts.items()))
+          ", ".join(f"{k} {v}" for k, v in counts.items()) + f", {moved} moved off a boundary")
 
 
 if __name__ == "__main__":

@@ -1,0 +1,2 @@
++define+BCR_LANES=16
+-f dv/unit/estimator/sim.f

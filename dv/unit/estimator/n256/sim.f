@@ -1,0 +1,2 @@
++define+BCR_N_MAX=256
+-f dv/unit/estimator/sim.f
