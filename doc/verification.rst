@@ -42,6 +42,61 @@ CI targets
 
 ``make formal-full`` runs the proofs at full depth and is not part of CI.
 
+Estimator testbench
+-------------------
+
+``dv/unit/estimator`` runs bcr_pow4, bcr_xcorr and bcr_solve together, wired
+as in the block. The testbench takes the place of bcr_ingress and of the NCO's
+pop. It admits a burst at its first beat when ``o_slot_free`` shows a free
+slot, sends the window beats to the tap two cycles later, sends the descriptor
+with the last window beat, and pops each result once the burst's first beat
+would leave the delay line. The pre command, ``vectors.py``, places the bursts
+in a scenario at the input port and takes every expected value from the
+reference model, so the testbench holds no arithmetic of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - observed at
+     - checked against the model
+   * - lag pairs (bcr_xcorr to bcr_solve)
+     - C(1) to C(M) and C(0) of every pass, passes in order, only for
+       estimated bursts
+   * - jobs and job ends
+     - M, one job for each estimated burst and none for a busy one, at most
+       two jobs in the solver, the end status (done, busy or short) of every
+       admitted burst in burst order
+   * - result pushes
+     - sequence numbers in burst order, the push no later than DELAY_BEATS
+       cycles after the burst's first beat, at most 80 cycles after the
+       window's last beat for a job that started on arrival at N = 512 and
+       M = 16 (production build), and the event outputs
+   * - popped results
+     - estimate, quality, applied step, fallback, reason and ``no_stored``
+   * - source table
+     - the valid bit of each entry written by a reliable estimate, then every
+       valid bit and every entry read back through the table port at the end
+   * - admission
+     - the admission of every burst
+
+The tests cover every legal N with every M, offsets within 3% of baud/8 on
+both sides, bursts and windows shorter than N, under 256 symbols, of 2M
+symbols or fewer and truncated ones, all-zero and noise windows with
+thresholds from 0 to 0xFFFF, fallbacks to stored estimates and to zero, bursts
+at the sustained rate, waiting and dropped jobs, refused one-beat bursts, and a
+random start state. The longest test holds 300 bursts, so the sequence number
+wraps. The m4, n256, l16 and m64 builds run a subset against vectors made for
+their parameters.
+
+The angles and unwrapped phases of bcr_solve have no port and no signal named
+in the microarchitecture, so they are checked only through the estimate and
+the quality. The lag sum past M in the last pass of an odd M is not checked,
+because the specification does not define it. The model leaves open any
+admission or busy decision that lies within 8 cycles of its boundary, and the
+generator moves such a burst later in steps of 5 cycles until none is left.
+The exact cycle of a deadline is therefore not tested here, and the m4 tests
+hold no dropped job.
+
 Coverage
 --------
 

@@ -26,45 +26,45 @@ module tb;
   always #5 clk = ~clk;
 
   // design
-  logic      [      TS_W-1:0] now;
-  logic                       tap_valid;
-  beat_t                      tap_data;
-  tap_side_t                  tap_side;
-  logic                       z_valid;
-  zbeat_t                     z_data;
-  tap_side_t                  z_side;
-  logic      [      C0_W-1:0] z_c0;
-  logic                       rd_en;
-  logic      [    SLOT_W-1:0] rd_slot;
-  logic      [WIN_BEAT_W-1:0] rd_beat;
-  zbeat_t                     rd_data;
-  logic                       alloc_valid;
-  logic      [    SLOT_W-1:0] alloc_slot;
-  logic      [     SLOTS-1:0] slot_free;
-  logic                       ctx_free;
-  logic                       job_valid;
-  job_t                       job;
-  logic                       lag_valid;
-  lag_pair_t                  lag;
-  logic                       end_valid;
-  job_end_t                   job_end;
-  logic                       desc_valid;
-  desc_t                      desc;
-  logic                       res_valid;
-  res_entry_t                 res;
-  logic                       res_pop;
-  logic                       res_push;
-  logic      [     SEQ_W-1:0] res_push_seq;
-  logic                       tbl_req;
-  tbl_req_t                   tbl;
-  logic                       tbl_ack;
-  logic      [          31:0] tbl_rdata;
-  logic      [      SRCS-1:0] tbl_valid;
-  logic                       ev_estimated;
-  logic                       ev_fb_quality;
-  logic                       ev_fb_short;
-  logic                       ev_fb_busy;
-  logic                       ev_no_stored;
+  logic       [      TS_W-1:0] now;
+  logic                        tap_valid;
+  beat_t                       tap_data;
+  tap_side_t                   tap_side;
+  logic                        z_valid;
+  zbeat_t                      z_data;
+  tap_side_t                   z_side;
+  logic       [      C0_W-1:0] z_c0;
+  logic                        rd_en;
+  logic       [    SLOT_W-1:0] rd_slot;
+  logic       [WIN_BEAT_W-1:0] rd_beat;
+  zbeat_t                      rd_data;
+  logic                        alloc_valid;
+  logic       [    SLOT_W-1:0] alloc_slot;
+  logic       [     SLOTS-1:0] slot_free;
+  logic                        ctx_free;
+  logic                        job_valid;
+  job_t                        job;
+  logic                        lag_valid;
+  lag_pair_t                   lag;
+  logic                        end_valid;
+  job_end_t                    job_end;
+  logic                        desc_valid;
+  desc_t                       desc;
+  logic                        res_valid;
+  res_entry_t                  res;
+  logic                        res_pop;
+  logic                        res_push;
+  logic       [     SEQ_W-1:0] res_push_seq;
+  logic                        tbl_req;
+  tbl_req_t                    tbl;
+  logic                        tbl_ack;
+  logic       [          31:0] tbl_rdata;
+  logic       [      SRCS-1:0] tbl_valid;
+  logic                        ev_estimated;
+  logic                        ev_fb_quality;
+  logic                        ev_fb_short;
+  logic                        ev_fb_busy;
+  logic                        ev_no_stored;
 
   bcr_pow4 u_pow4 (
       .i_clk      (clk),
@@ -160,39 +160,39 @@ module tb;
   endtask
 
   // bursts from the vector file
-  int          count;
-  int          b_seq        [MAX_BURSTS];
-  longint      b_t0         [MAX_BURSTS];
-  int          b_src        [MAX_BURSTS];
-  int          b_n          [MAX_BURSTS];
-  int          b_m          [MAX_BURSTS];
-  int          b_thr        [MAX_BURSTS];
-  int          b_w          [MAX_BURSTS];
-  int          b_beats      [MAX_BURSTS];
-  int          b_lanes_last [MAX_BURSTS];
-  int          b_admitted   [MAX_BURSTS];
-  int          b_estimated  [MAX_BURSTS];
-  int          b_short      [MAX_BURSTS];
-  int          b_reason     [MAX_BURSTS];
-  logic [63:0] b_est        [MAX_BURSTS];
-  int          b_quality    [MAX_BURSTS];
-  int          b_reliable   [MAX_BURSTS];
-  logic [63:0] b_step       [MAX_BURSTS];
-  int          b_fallback   [MAX_BURSTS];
-  int          b_no_stored  [MAX_BURSTS];
-  logic [63:0] b_c0         [MAX_BURSTS];
-  int          b_passes     [MAX_BURSTS];
-  int          b_beat_first [MAX_BURSTS];
-  int          b_pass_first [MAX_BURSTS];
+  int            count;
+  int            b_seq        [MAX_BURSTS];
+  longint        b_t0         [MAX_BURSTS];
+  int            b_src        [MAX_BURSTS];
+  int            b_n          [MAX_BURSTS];
+  int            b_m          [MAX_BURSTS];
+  int            b_thr        [MAX_BURSTS];
+  int            b_w          [MAX_BURSTS];
+  int            b_beats      [MAX_BURSTS];
+  int            b_lanes_last [MAX_BURSTS];
+  int            b_admitted   [MAX_BURSTS];
+  int            b_estimated  [MAX_BURSTS];
+  int            b_short      [MAX_BURSTS];
+  int            b_reason     [MAX_BURSTS];
+  logic   [63:0] b_est        [MAX_BURSTS];
+  int            b_quality    [MAX_BURSTS];
+  int            b_reliable   [MAX_BURSTS];
+  logic   [63:0] b_step       [MAX_BURSTS];
+  int            b_fallback   [MAX_BURSTS];
+  int            b_no_stored  [MAX_BURSTS];
+  logic   [63:0] b_c0         [MAX_BURSTS];
+  int            b_passes     [MAX_BURSTS];
+  int            b_beat_first [MAX_BURSTS];
+  int            b_pass_first [MAX_BURSTS];
 
-  beat_t       beat_mem     [MAX_BEATS];
-  logic [63:0] lag_a_re     [MAX_PASSES];
-  logic [63:0] lag_a_im     [MAX_PASSES];
-  logic [63:0] lag_b_re     [MAX_PASSES];
-  logic [63:0] lag_b_im     [MAX_PASSES];
+  beat_t         beat_mem     [ MAX_BEATS];
+  logic   [63:0] lag_a_re     [MAX_PASSES];
+  logic   [63:0] lag_a_im     [MAX_PASSES];
+  logic   [63:0] lag_b_re     [MAX_PASSES];
+  logic   [63:0] lag_b_im     [MAX_PASSES];
 
-  bit          tbl_exp_valid[SRCS];
-  logic [31:0] tbl_exp_data [SRCS];
+  bit            tbl_exp_valid[      SRCS];
+  logic   [31:0] tbl_exp_data [      SRCS];
 
   task automatic bad_vectors(input string what);
     $display("FAIL %s vectors: %s", name, what);
@@ -218,8 +218,15 @@ module tb;
     code = $fscanf(fd, "%d %d %d %d %d", lanes, n_max, m_max, delay, count);
     if (code != 5 || lanes != LANES || n_max != N_MAX || m_max != M_MAX || delay != DELAY_BEATS
         || count > MAX_BURSTS) begin
-      bad_vectors($sformatf("made for LANES %0d N_MAX %0d M_MAX %0d, build has %0d %0d %0d", lanes,
-                            n_max, m_max, LANES, N_MAX, M_MAX));
+      bad_vectors($sformatf(
+                  "made for LANES %0d N_MAX %0d M_MAX %0d, build has %0d %0d %0d",
+                  lanes,
+                  n_max,
+                  m_max,
+                  LANES,
+                  N_MAX,
+                  M_MAX
+                  ));
     end
     b = -1;
     beats = 0;
@@ -268,8 +275,14 @@ module tb;
         end
         TAG_LAG: begin
           if (b < 0 || passes >= MAX_PASSES) bad_vectors("lag pair out of place");
-          code = $fscanf(fd, "%h %h %h %h", lag_a_re[passes], lag_a_im[passes], lag_b_re[passes],
-                         lag_b_im[passes]);
+          code = $fscanf(
+              fd,
+              "%h %h %h %h",
+              lag_a_re[passes],
+              lag_a_im[passes],
+              lag_b_re[passes],
+              lag_b_im[passes]
+          );
           if (code != 4) bad_vectors($sformatf("lag pair %0d unreadable", passes));
           passes++;
         end
@@ -308,13 +321,13 @@ module tb;
     int     beat;
   } tap_item_t;
 
-  tap_item_t taps       [$];
-  tap_item_t descs      [$];
+  tap_item_t taps       [         $];
+  tap_item_t descs      [         $];
   int        next_start;
   int        r_admitted [MAX_BURSTS];
   int        r_slot     [MAX_BURSTS];
-  int        seq_map    [1<<SEQ_W];
-  int        end_order  [$];
+  int        seq_map    [  1<<SEQ_W];
+  int        end_order  [         $];
   int        refused;
 
   function automatic tap_side_t side_of(input int b, input int beat);
@@ -403,20 +416,21 @@ module tb;
         void'(descs.pop_front());
       end
       // the result is taken as the burst's first beat leaves the delay line
-      if (res_valid && next_pop < next_push && next_pop < count
-          && cycle >= start_of(next_pop) + DELAY_BEATS) begin
+      if (res_valid && next_pop < next_push && next_pop < count && cycle >= start_of(
+              next_pop
+          ) + DELAY_BEATS) begin
         res_pop <= 1'b1;
       end
     end
   end
 
   // observed progress per burst
-  int     r_job       [MAX_BURSTS];
-  longint r_job_at    [MAX_BURSTS];
-  int     r_passes    [MAX_BURSTS];
-  bit     r_ended     [MAX_BURSTS];
-  bit     r_pushed    [MAX_BURSTS];
-  longint r_push_at   [MAX_BURSTS];
+  int     r_job            [MAX_BURSTS];
+  longint r_job_at         [MAX_BURSTS];
+  int     r_passes         [MAX_BURSTS];
+  bit     r_ended          [MAX_BURSTS];
+  bit     r_pushed         [MAX_BURSTS];
+  longint r_push_at        [MAX_BURSTS];
   int     next_push;
   int     next_pop;
   int     jobs_open;
@@ -427,12 +441,12 @@ module tb;
   int     lag_pairs;
   int     from_table;
   int     no_stored;
-  int     outcome     [3];
+  int     outcome          [         3];
   int     latency_max;
   int     latency_idle_max;
   longint slack_min;
-  longint valid_due   [$];
-  int     valid_src   [$];
+  longint valid_due        [         $];
+  int     valid_src        [         $];
 
   function automatic string lag_text(input lag_sum_t sum);
     longint re_part;
@@ -460,19 +474,33 @@ module tb;
           index = b_pass_first[b] + int'(lag.pass) - 1;
           lag_index = 2 * int'(lag.pass) - 1;
           if (int'(lag.pass) >= 1 && int'(lag.pass) <= b_passes[b]) begin
-            check(longint'($signed(lag.lag_a.i)) == longint'(lag_a_re[index])
-                  && longint'($signed(lag.lag_a.q)) == longint'(lag_a_im[index]), $sformatf(
-                  "burst %0d C(%0d) %s, expected (%0d, %0d)", b, lag_index, lag_text(lag.lag_a),
-                  longint'(lag_a_re[index]), longint'(lag_a_im[index])));
+            check(longint'($signed(lag.lag_a.i)) == longint'(lag_a_re[index]) && longint'($signed(
+                  lag.lag_a.q)) == longint'(lag_a_im[index]), $sformatf(
+                  "burst %0d C(%0d) %s, expected (%0d, %0d)",
+                  b,
+                  lag_index,
+                  lag_text(
+                      lag.lag_a
+                  ),
+                  longint'(lag_a_re[index]),
+                  longint'(lag_a_im[index])
+                  ));
             if (lag_index + 1 <= b_m[b]) begin
-              check(longint'($signed(lag.lag_b.i)) == longint'(lag_b_re[index])
-                    && longint'($signed(lag.lag_b.q)) == longint'(lag_b_im[index]), $sformatf(
-                    "burst %0d C(%0d) %s, expected (%0d, %0d)", b, lag_index + 1,
-                    lag_text(lag.lag_b), longint'(lag_b_re[index]), longint'(lag_b_im[index])));
+              check(longint'($signed(lag.lag_b.i)) == longint'(lag_b_re[index]) && longint'($signed(
+                    lag.lag_b.q)) == longint'(lag_b_im[index]), $sformatf(
+                    "burst %0d C(%0d) %s, expected (%0d, %0d)",
+                    b,
+                    lag_index + 1,
+                    lag_text(
+                        lag.lag_b
+                    ),
+                    longint'(lag_b_re[index]),
+                    longint'(lag_b_im[index])
+                    ));
             end
           end
-          check(64'(lag.c0) == b_c0[b], $sformatf("burst %0d C(0) %0d, expected %0d", b, lag.c0,
-                                                  b_c0[b]));
+          check(64'(lag.c0) == b_c0[b], $sformatf(
+                "burst %0d C(0) %0d, expected %0d", b, lag.c0, b_c0[b]));
           if (r_passes[b] == b_passes[b]) jobs_open--;
         end
       end
@@ -481,18 +509,17 @@ module tb;
       if (job_valid) begin
         int b;
         b = seq_map[job.seq];
-        check(b >= 0 && r_admitted[b] != 0 && r_job[b] == 0 && b_reason[b] != FB_BUSY,
-              $sformatf("job for seq %0d, whose burst is not admitted, already has one or is busy",
-                        job.seq));
+        check(b >= 0 && r_admitted[b] != 0 && r_job[b] == 0 && b_reason[b] != FB_BUSY, $sformatf(
+              "job for seq %0d, whose burst is not admitted, already has one or is busy", job.seq));
         if (b >= 0) begin
           r_job[b]++;
           r_job_at[b] = cycle;
-          check(int'(job.m) == b_m[b], $sformatf("burst %0d job M %0d, expected %0d", b, job.m,
-                                                 b_m[b]));
+          check(int'(job.m) == b_m[b], $sformatf(
+                "burst %0d job M %0d, expected %0d", b, job.m, b_m[b]));
           if (jobs_open > 0) overlaps++;
           jobs_open++;
-          check(jobs_open <= CONTEXTS, $sformatf("burst %0d job starts with %0d jobs in the solver",
-                                                 b, jobs_open - 1));
+          check(jobs_open <= CONTEXTS, $sformatf(
+                "burst %0d job starts with %0d jobs in the solver", b, jobs_open - 1));
           if (b_short[b] != 0) short_jobs++;
           else if (cycle - start_of(b) <= LIVE_WINDOW) live_jobs++;
           else stored_jobs++;
@@ -503,20 +530,24 @@ module tb;
       if (end_valid) begin
         int b;
         int want;
-        check(end_order.size() > 0, $sformatf("end of seq %0d with no burst outstanding",
-                                              job_end.seq));
+        check(end_order.size() > 0, $sformatf(
+              "end of seq %0d with no burst outstanding", job_end.seq));
         if (end_order.size() > 0) begin
           b = end_order.pop_front();
           r_ended[b] = 1'b1;
           want = (b_estimated[b] != 0) ? JOB_DONE : (b_short[b] != 0) ? JOB_SHORT : JOB_BUSY;
-          check(int'(job_end.seq) == b_seq[b], $sformatf("end of seq %0d, expected burst %0d seq %0d",
-                                                         job_end.seq, b, b_seq[b]));
-          check(int'(job_end.status) == want, $sformatf("burst %0d ends with status %0d, expected %0d",
-                                                        b, job_end.status, want));
+          check(int'(job_end.seq) == b_seq[b], $sformatf(
+                "end of seq %0d, expected burst %0d seq %0d", job_end.seq, b, b_seq[b]));
+          check(int'(job_end.status) == want, $sformatf(
+                "burst %0d ends with status %0d, expected %0d", b, job_end.status, want));
           if (want == JOB_DONE) begin
             check(r_job[b] == 1 && r_passes[b] == b_passes[b], $sformatf(
-                  "burst %0d ends with %0d jobs and %0d of %0d passes", b, r_job[b], r_passes[b],
-                  b_passes[b]));
+                  "burst %0d ends with %0d jobs and %0d of %0d passes",
+                  b,
+                  r_job[b],
+                  r_passes[b],
+                  b_passes[b]
+                  ));
           end else if (r_job[b] != 0) begin
             jobs_open--;
           end
@@ -530,13 +561,18 @@ module tb;
         b = next_push;
         check(b < count, "push after the last burst");
         if (b < count) begin
-          r_pushed[b] = 1'b1;
+          r_pushed[b]  = 1'b1;
           r_push_at[b] = cycle;
-          check(int'(res_push_seq) == b_seq[b], $sformatf("push of seq %0d, expected burst %0d seq %0d",
-                                                          res_push_seq, b, b_seq[b]));
+          check(int'(res_push_seq) == b_seq[b], $sformatf(
+                "push of seq %0d, expected burst %0d seq %0d", res_push_seq, b, b_seq[b]));
           check(cycle <= start_of(b) + DELAY_BEATS, $sformatf(
-                "burst %0d result pushed %0d cycles after its first beat, limit %0d", b,
-                cycle - start_of(b), DELAY_BEATS));
+                "burst %0d result pushed %0d cycles after its first beat, limit %0d",
+                b,
+                cycle - start_of(
+                    b
+                ),
+                DELAY_BEATS
+                ));
           if (start_of(b) + DELAY_BEATS - cycle < slack_min) begin
             slack_min = start_of(b) + DELAY_BEATS - cycle;
           end
@@ -544,22 +580,34 @@ module tb;
             longint after_window;
             after_window = cycle - (start_of(b) + b_beats[b] - 1);
             if (after_window > latency_max) latency_max = int'(after_window);
-            if (LANES == 64 && b_n[b] == 512 && b_m[b] == 16 && r_job_at[b] - start_of(b) <= LIVE_WINDOW) begin
+            if (LANES == 64 && b_n[b] == 512 && b_m[b] == 16 && r_job_at[b] - start_of(
+                    b
+                ) <= LIVE_WINDOW) begin
               if (after_window > latency_idle_max) latency_idle_max = int'(after_window);
               check(after_window <= LATENCY_IDLE, $sformatf(
-                    "burst %0d result %0d cycles after its window, limit %0d", b, after_window,
-                    LATENCY_IDLE));
+                    "burst %0d result %0d cycles after its window, limit %0d",
+                    b,
+                    after_window,
+                    LATENCY_IDLE
+                    ));
             end
           end
-          check(ev_estimated == (b_estimated[b] != 0), $sformatf("burst %0d estimated event %0d", b,
-                                                                 ev_estimated));
-          check(ev_fb_quality == (b_fallback[b] != 0 && b_reason[b] == FB_QUALITY)
+          check(ev_estimated == (b_estimated[b] != 0), $sformatf(
+                "burst %0d estimated event %0d", b, ev_estimated));
+          check(
+              ev_fb_quality == (b_fallback[b] != 0 && b_reason[b] == FB_QUALITY)
                 && ev_fb_short == (b_fallback[b] != 0 && b_reason[b] == FB_SHORT)
-                && ev_fb_busy == (b_fallback[b] != 0 && b_reason[b] == FB_BUSY), $sformatf(
-                "burst %0d fallback events %b%b%b, reason %0d", b, ev_fb_quality, ev_fb_short,
-                ev_fb_busy, b_reason[b]));
-          check(ev_no_stored == (b_no_stored[b] != 0), $sformatf("burst %0d no-stored event %0d", b,
-                                                                 ev_no_stored));
+                && ev_fb_busy == (b_fallback[b] != 0 && b_reason[b] == FB_BUSY),
+              $sformatf(
+              "burst %0d fallback events %b%b%b, reason %0d",
+              b,
+              ev_fb_quality,
+              ev_fb_short,
+              ev_fb_busy,
+              b_reason[b]
+              ));
+          check(ev_no_stored == (b_no_stored[b] != 0), $sformatf(
+                "burst %0d no-stored event %0d", b, ev_no_stored));
           if (b_reliable[b] != 0 && b_estimated[b] != 0) begin
             valid_due.push_back(cycle + TABLE_LAG);
             valid_src.push_back(b_src[b]);
@@ -573,8 +621,8 @@ module tb;
 
       // table entries written by reliable estimates
       while (valid_due.size() > 0 && valid_due[0] <= cycle) begin
-        check(tbl_valid[valid_src[0]], $sformatf("table entry %0d not valid %0d cycles after its write",
-                                                 valid_src[0], TABLE_LAG));
+        check(tbl_valid[valid_src[0]], $sformatf(
+              "table entry %0d not valid %0d cycles after its write", valid_src[0], TABLE_LAG));
         void'(valid_due.pop_front());
         void'(valid_src.pop_front());
       end
@@ -584,19 +632,27 @@ module tb;
         int b;
         b = next_pop;
         check(res_valid, "pop of an empty queue");
-        check(int'(res.seq) == b_seq[b], $sformatf("head is seq %0d, expected burst %0d seq %0d",
-                                                   res.seq, b, b_seq[b]));
-        check(res.res.est == b_est[b][31:0], $sformatf("burst %0d est %h, expected %h", b,
-                                                       res.res.est, b_est[b][31:0]));
+        check(int'(res.seq) == b_seq[b], $sformatf(
+              "head is seq %0d, expected burst %0d seq %0d", res.seq, b, b_seq[b]));
+        check(res.res.est == b_est[b][31:0], $sformatf(
+              "burst %0d est %h, expected %h", b, res.res.est, b_est[b][31:0]));
         check(int'(res.res.quality) == b_quality[b], $sformatf(
               "burst %0d quality %0d, expected %0d", b, res.res.quality, b_quality[b]));
-        check(res.res.step == b_step[b][31:0], $sformatf("burst %0d step %h, expected %h", b,
-                                                         res.res.step, b_step[b][31:0]));
-        check(res.res.fallback == (b_fallback[b] != 0) && int'(res.res.reason) == b_reason[b]
-              && res.res.no_stored == (b_no_stored[b] != 0), $sformatf(
-              "burst %0d fallback %0d reason %0d no_stored %0d, expected %0d %0d %0d", b,
-              res.res.fallback, res.res.reason, res.res.no_stored, b_fallback[b], b_reason[b],
-              b_no_stored[b]));
+        check(res.res.step == b_step[b][31:0], $sformatf(
+              "burst %0d step %h, expected %h", b, res.res.step, b_step[b][31:0]));
+        check(
+            res.res.fallback == (b_fallback[b] != 0) && int'(res.res.reason) == b_reason[b]
+              && res.res.no_stored == (b_no_stored[b] != 0),
+            $sformatf(
+            "burst %0d fallback %0d reason %0d no_stored %0d, expected %0d %0d %0d",
+            b,
+            res.res.fallback,
+            res.res.reason,
+            res.res.no_stored,
+            b_fallback[b],
+            b_reason[b],
+            b_no_stored[b]
+            ));
         if (b_fallback[b] != 0) begin
           if (b_no_stored[b] != 0) no_stored++;
           else from_table++;
@@ -607,8 +663,12 @@ module tb;
       if (tbl_ack && readback) begin
         check(tbl_req && !tbl.we, "acknowledge without a read");
         check(tbl_rdata == (tbl_exp_valid[tbl.idx] ? tbl_exp_data[tbl.idx] : 32'd0), $sformatf(
-              "table entry %0d reads %h, expected %h (valid %0d)", tbl.idx, tbl_rdata,
-              tbl_exp_data[tbl.idx], tbl_exp_valid[tbl.idx]));
+              "table entry %0d reads %h, expected %h (valid %0d)",
+              tbl.idx,
+              tbl_rdata,
+              tbl_exp_data[tbl.idx],
+              tbl_exp_valid[tbl.idx]
+              ));
       end
 
       if (trace) begin
@@ -710,7 +770,7 @@ module tb;
     rst_n <= 1'b1;
     running = 1'b1;
 
-    limit = ((count > 0) ? start_of(count - 1) : 0) + 2 * DELAY_BEATS + 1000;
+    limit   = ((count > 0) ? start_of(count - 1) : 0) + 2 * DELAY_BEATS + 1000;
     while (next_pop < count) begin
       @(posedge clk);
       if (cycle > limit) begin
@@ -723,16 +783,16 @@ module tb;
 
     for (int k = 0; k < SRCS; k++) begin
       if (tbl_valid[k] != tbl_exp_valid[k]) begin
-        check(1'b0, $sformatf("table valid bit %0d is %0d, expected %0d", k, tbl_valid[k],
-                              tbl_exp_valid[k]));
+        check(1'b0, $sformatf(
+              "table valid bit %0d is %0d, expected %0d", k, tbl_valid[k], tbl_exp_valid[k]));
       end
     end
     checks++;
     read_table();
 
     for (int b = 0; b < count; b++) begin
-      check(r_admitted[b] == b_admitted[b], $sformatf("burst %0d admitted %0d, expected %0d", b,
-                                                       r_admitted[b], b_admitted[b]));
+      check(r_admitted[b] == b_admitted[b], $sformatf(
+            "burst %0d admitted %0d, expected %0d", b, r_admitted[b], b_admitted[b]));
       check(r_admitted[b] == 0 || r_ended[b], $sformatf("burst %0d never ended", b));
       check(b_estimated[b] == 0 || r_job[b] == 1, $sformatf("burst %0d had %0d jobs", b, r_job[b]));
     end
@@ -745,10 +805,12 @@ module tb;
     $display("%s: outcomes done %0d, busy %0d, short %0d, refused %0d", name, outcome[JOB_DONE],
              outcome[JOB_BUSY], outcome[JOB_SHORT], refused);
     $display("%s: fallbacks to a stored estimate %0d, to zero %0d", name, from_table, no_stored);
-    $display("%s: jobs live %0d, from the store %0d, short %0d, %0d lag pairs, %0d started beside another",
-             name, live_jobs, stored_jobs, short_jobs, lag_pairs, overlaps);
-    $display("%s: results up to %0d cycles after the window, %0d when idle at N 512 M 16, least slack %0d",
-             name, latency_max, latency_idle_max, slack_min);
+    $display(
+        "%s: jobs live %0d, from the store %0d, short %0d, %0d lag pairs, %0d started beside another",
+        name, live_jobs, stored_jobs, short_jobs, lag_pairs, overlaps);
+    $display(
+        "%s: results up to %0d cycles after the window, %0d when idle at N 512 M 16, least slack %0d",
+        name, latency_max, latency_idle_max, slack_min);
     $display("%s: table read-back waited up to %0d cycles", name, read_wait_max);
     if (failures == 0 && checks > 0) begin
       $display("PASS %s checks=%0d", name, checks);
