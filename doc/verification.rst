@@ -83,8 +83,8 @@ The tests cover every legal N with every M, offsets within 3% of baud/8 on
 both sides, bursts and windows shorter than N, under 256 symbols, of 2M
 symbols or fewer and truncated ones, all-zero and noise windows with
 thresholds from 0 to 0xFFFF, fallbacks to stored estimates and to zero, bursts
-at the sustained rate, waiting and dropped jobs, refused one-beat bursts, and a
-random start state. The longest test holds 300 bursts, so the sequence number
+at the sustained rate, waiting and dropped jobs, jobs at the edge of their
+deadline, refused one-beat bursts, and a random start state. The longest test holds 300 bursts, so the sequence number
 wraps. The m4, n256, l16 and m64 builds run a subset against vectors made for
 their parameters.
 
@@ -92,10 +92,14 @@ The angles and unwrapped phases of bcr_solve have no port and no signal named
 in the microarchitecture, so they are checked only through the estimate and
 the quality. The lag sum past M in the last pass of an odd M is not checked,
 because the specification does not define it. The model leaves open any
-admission or busy decision that lies within 8 cycles of its boundary, and the
-generator moves such a burst later in steps of 5 cycles until none is left.
-The exact cycle of a deadline is therefore not tested here, and the m4 tests
-hold no dropped job.
+admission or busy decision that lies within 8 cycles of its boundary. In most
+tests the generator moves such a burst later in steps of 5 cycles until none
+is left, and the m4 tests hold no dropped job. The boundary tests instead
+sweep a waiting job across its deadline one cycle at a time and give each
+waiting burst a source of its own. For an open decision the testbench takes
+the outcome that the design shows first (a job start, or the job end) and
+then expects the model's result for that outcome, so a job started at the last
+cycle the design allows must still push its result by the deadline.
 
 Coverage
 --------

@@ -182,6 +182,15 @@ module tb;
   int            b_no_stored  [MAX_BURSTS];
   logic   [63:0] b_c0         [MAX_BURSTS];
   int            b_passes     [MAX_BURSTS];
+  int            b_open       [MAX_BURSTS];
+  int            a_estimated  [MAX_BURSTS];
+  int            a_reason     [MAX_BURSTS];
+  logic   [63:0] a_est        [MAX_BURSTS];
+  int            a_quality    [MAX_BURSTS];
+  int            a_reliable   [MAX_BURSTS];
+  logic   [63:0] a_step       [MAX_BURSTS];
+  int            a_fallback   [MAX_BURSTS];
+  int            a_no_stored  [MAX_BURSTS];
   int            b_beat_first [MAX_BURSTS];
   int            b_pass_first [MAX_BURSTS];
 
@@ -240,7 +249,7 @@ module tb;
           b++;
           code = $fscanf(
               fd,
-              "%d %d %d %d %d %d %d %d %d %d %d %d %d %h %d %d %h %d %d %h %d",
+              "%d %d %d %d %d %d %d %d %d %d %d %d %d %h %d %d %h %d %d %h %d %d",
               b_seq[b],
               b_t0[b],
               b_src[b],
@@ -261,9 +270,25 @@ module tb;
               b_fallback[b],
               b_no_stored[b],
               b_c0[b],
-              b_passes[b]
+              b_passes[b],
+              b_open[b]
           );
-          if (code != 21) bad_vectors($sformatf("burst %0d unreadable", b));
+          if (code != 22) bad_vectors($sformatf("burst %0d unreadable", b));
+          if (b_open[b] != 0) begin
+            code = $fscanf(
+                fd,
+                "%d %d %h %d %d %h %d %d",
+                a_estimated[b],
+                a_reason[b],
+                a_est[b],
+                a_quality[b],
+                a_reliable[b],
+                a_step[b],
+                a_fallback[b],
+                a_no_stored[b]
+            );
+            if (code != 8) bad_vectors($sformatf("burst %0d alternative unreadable", b));
+          end
           b_beat_first[b] = beats;
           b_pass_first[b] = passes;
         end
@@ -304,11 +329,32 @@ module tb;
       next_pass = (k + 1 < count) ? b_pass_first[k+1] : passes;
       if (next_beat - b_beat_first[k] != b_beats[k]) bad_vectors($sformatf("burst %0d beats", k));
       if (next_pass - b_pass_first[k] != b_passes[k]) bad_vectors($sformatf("burst %0d passes", k));
-      if (b_passes[k] != ((b_estimated[k] != 0) ? (b_m[k] + 1) / 2 : 0)) begin
+      if (b_passes[k] != ((b_estimated[k] != 0 || (b_open[k] != 0 && a_estimated[k] != 0)) ?
+          (b_m[k] + 1) / 2 : 0)) begin
         bad_vectors($sformatf("burst %0d pass count", k));
       end
     end
   endtask
+
+  // an open busy decision: the outcome seen first picks the model's nominal or other result
+  int opened;
+  int taken_other;
+
+  function automatic void decide(input int b, input bit estimated);
+    if (b_open[b] != 1) return;
+    b_open[b] = 2;
+    opened++;
+    if ((b_estimated[b] != 0) == estimated || (a_estimated[b] != 0) != estimated) return;
+    taken_other++;
+    b_estimated[b] = a_estimated[b];
+    b_reason[b] = a_reason[b];
+    b_est[b] = a_est[b];
+    b_quality[b] = a_quality[b];
+    b_reliable[b] = a_reliable[b];
+    b_step[b] = a_step[b];
+    b_fallback[b] = a_fallback[b];
+    b_no_stored[b] = a_no_stored[b];
+  endfunction
 
   function automatic longint start_of(input int b);
     return b_t0[b] + T_BASE;
@@ -441,6 +487,7 @@ module tb;
   int     lag_pairs;
   int     from_table;
   int     no_stored;
+  int     pop_late;
   int     outcome          [         3];
   int     latency_max;
   int     latency_idle_max;
@@ -509,6 +556,7 @@ module tb;
       if (job_valid) begin
         int b;
         b = seq_map[job.seq];
+        if (b >= 0 && b_short[b] == 0) decide(b, 1'b1);
         check(b >= 0 && r_admitted[b] != 0 && r_job[b] == 0 && b_reason[b] != FB_BUSY, $sformatf(
               "job for seq %0d, whose burst is not admitted, already has one or is busy", job.seq));
         if (b >= 0) begin
@@ -535,6 +583,7 @@ module tb;
         if (end_order.size() > 0) begin
           b = end_order.pop_front();
           r_ended[b] = 1'b1;
+          decide(b, job_end.status == JOB_DONE);
           want = (b_estimated[b] != 0) ? JOB_DONE : (b_short[b] != 0) ? JOB_SHORT : JOB_BUSY;
           check(int'(job_end.seq) == b_seq[b], $sformatf(
                 "end of seq %0d, expected burst %0d seq %0d", job_end.seq, b, b_seq[b]));
@@ -653,6 +702,9 @@ module tb;
             b_reason[b],
             b_no_stored[b]
             ));
+        if (cycle - (start_of(b) + DELAY_BEATS) > pop_late) begin
+          pop_late = int'(cycle - (start_of(b) + DELAY_BEATS));
+        end
         if (b_fallback[b] != 0) begin
           if (b_no_stored[b] != 0) no_stored++;
           else from_table++;
@@ -725,6 +777,9 @@ module tb;
     short_jobs = 0;
     lag_pairs = 0;
     from_table = 0;
+    opened = 0;
+    pop_late = 0;
+    taken_other = 0;
     no_stored = 0;
     refused = 0;
     latency_max = 0;
@@ -781,6 +836,15 @@ module tb;
     end
     repeat (TABLE_LAG + 2) @(posedge clk);
 
+    // the source of an open burst is its own, so its entry follows the outcome taken
+    for (int b = 0; b < count; b++) begin
+      if (b_open[b] != 0) begin
+        check(b_open[b] == 2, $sformatf("open burst %0d was never decided", b));
+        tbl_exp_valid[b_src[b]] = b_estimated[b] != 0 && b_reliable[b] != 0;
+        tbl_exp_data[b_src[b]]  = tbl_exp_valid[b_src[b]] ? b_est[b][31:0] : 32'd0;
+      end
+    end
+
     for (int k = 0; k < SRCS; k++) begin
       if (tbl_valid[k] != tbl_exp_valid[k]) begin
         check(1'b0, $sformatf(
@@ -804,6 +868,7 @@ module tb;
 
     $display("%s: outcomes done %0d, busy %0d, short %0d, refused %0d", name, outcome[JOB_DONE],
              outcome[JOB_BUSY], outcome[JOB_SHORT], refused);
+    $display("%s: %0d open busy decisions, %0d of them the other way", name, opened, taken_other);
     $display("%s: fallbacks to a stored estimate %0d, to zero %0d", name, from_table, no_stored);
     $display(
         "%s: jobs live %0d, from the store %0d, short %0d, %0d lag pairs, %0d started beside another",
@@ -811,6 +876,8 @@ module tb;
     $display(
         "%s: results up to %0d cycles after the window, %0d when idle at N 512 M 16, least slack %0d",
         name, latency_max, latency_idle_max, slack_min);
+    $display("%s: results popped up to %0d cycles after the first beat left the delay line", name,
+             pop_late);
     $display("%s: table read-back waited up to %0d cycles", name, read_wait_max);
     if (failures == 0 && checks > 0) begin
       $display("PASS %s checks=%0d", name, checks);

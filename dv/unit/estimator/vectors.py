@@ -20,13 +20,16 @@ sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 from channel import Channel  # noqa: E402
 from gen import beats_hex  # noqa: E402
 from params import Params  # noqa: E402
-from refmodel import (FragileSchedule, Model, burst_symbols, lag_sums, pow4,  # noqa: E402
-                      schedule, schedule_variants)
+from refmodel import (REASON_BUSY, REASON_NONE, REASON_QUALITY, FragileSchedule,  # noqa: E402
+                      Model, burst_symbols, estimate_windows, lag_sums, pow4, schedule,
+                      schedule_variants)
 from scenario import Scenario, noise_burst, signal_burst, symbols, zero_burst  # noqa: E402
 
 TAG_BURST, TAG_BEAT, TAG_LAG, TAG_TABLE, TAG_END = 1, 2, 3, 4, 0
 THR_RESET = 0x0F5C
 EDGE = 1 / 8
+EARLY_WRITE = 9
+EARLY_START = 21
 
 
 def params_from(defines):
@@ -220,8 +223,31 @@ def plan_mixed(pl, count):
         pl.add(sym, n, m, thr=int(rng.choice([THR_RESET, THR_RESET, 0x2000])), gap=gap)
 
 
+def plan_boundary(pl, count):
+    # a waiting job behind a full-size one, swept in steps of one cycle across its deadline;
+    # each waiting burst has a source of its own, so either outcome leaves the others alone
+    p, rng = pl.p, pl.rng
+    first = p.job_cycles(p.n_max, p.m_max)
+    beats = p.n_max // p.lanes
+    free = [v for v in range(256) if v not in pl.sources]
+    lowest = max(beats, EARLY_START) + 12
+    for index in range(count):
+        for _ in range(50):
+            n = int(rng.choice(legal_n(p)))
+            m = int(rng.integers(1, p.m_max + 1))
+            edge = first + p.job_cycles(n, m) + 22 - p.delay_beats
+            if edge >= lowest:
+                break
+        spacing = max(beats, EARLY_START, edge + index % 25 - 12)
+        pl.add(pl.tone(p.n_max, snr_db=20.0), p.n_max, p.m_max, gap=pl.quiet())
+        pl.add(pl.tone(n, snr_db=20.0), n, m, gap=spacing - beats, src=free[index % len(free)])
+        pl.items[-1].update(own=True, early=True)
+
+
 PLANS = {"normal": plan_normal, "edge": plan_edge, "short": plan_short, "quality": plan_quality,
-         "b2b": plan_b2b, "deadline": plan_deadline, "mixed": plan_mixed}
+         "b2b": plan_b2b, "deadline": plan_deadline, "mixed": plan_mixed,
+         "boundary": plan_boundary}
+OPEN = {"boundary"}
 
 
 # scenario and model
@@ -229,10 +255,16 @@ PLANS = {"normal": plan_normal, "edge": plan_edge, "short": plan_short, "quality
 def build(p, seed, case, items):
     sc = Scenario(p, seed, case)
     current = None
+    previous = None
     sc.idle(16)
     for key, item in enumerate(items):
         cfg = (item["n"], item["m"], item["thr"])
-        if cfg != current:
+        if cfg != current and item.get("early"):
+            # written while the burst before is still arriving, to keep the spacing
+            sc.write(previous + EARLY_WRITE, "EST_CFG", item["n"] | (item["m"] << 16))
+            sc.write(previous + EARLY_WRITE, "QUAL_THR", item["thr"])
+            current = cfg
+        elif cfg != current:
             # settings change well away from any burst start
             sc.idle(12)
             sc.write(sc.now, "EST_CFG", item["n"] | (item["m"] << 16))
@@ -240,7 +272,9 @@ def build(p, seed, case, items):
             sc.idle(14)
             current = cfg
         sc.idle(item["gap"])
-        sc.burst(item["sym"], item["src"], tlast=item["tlast"], tag=key)
+        if item.get("early"):
+            sc.until(previous + EARLY_START)
+        previous = sc.burst(item["sym"], item["src"], tlast=item["tlast"], tag=key)
         if not item["tlast"]:
             sc.idle(1)
     sc.idle(p.delay_beats + 40)
@@ -277,6 +311,34 @@ def settle(p, seed, case, items, tries=300):
     raise SystemExit(f"{case}: the schedule did not settle")
 
 
+def open_run(p, seed, case, items):
+    # decisions near their boundary stay open, and the testbench takes either outcome
+    sc = build(p, seed, case, items)
+    sc.allow_fragile = True
+    model = Model(p, sc).run()
+    if admission_fragile(p, model):
+        raise SystemExit(f"{case}: an admission lies near its boundary")
+    for burst in model.fragile:
+        if not items[sc.tags[burst.t0]].get("own"):
+            raise SystemExit(f"{case}: burst at {burst.t0} is open and shares its source")
+    return sc, model
+
+
+def alternative(p, sc, burst):
+    # the other outcome of an open busy decision, for a source that no other burst uses
+    alt = {"estimated": 0, "reason": REASON_BUSY, "est": 0, "quality": 0, "reliable": 0,
+           "step": 0, "fallback": 1, "no_stored": 1}
+    if not burst.estimated:
+        window = tuple(burst_symbols(p, sc, burst)[:, :burst.window])
+        result = estimate_windows(p, [window], [burst.cfg["M"]], [burst.cfg["thr"]])[0]
+        reliable = bool(result["reliable"])
+        alt.update(estimated=1, est=result["est"], quality=result["quality"],
+                   reliable=int(reliable), reason=REASON_NONE if reliable else REASON_QUALITY,
+                   step=result["est"] if reliable else 0, fallback=int(not reliable),
+                   no_stored=int(not reliable))
+    return alt
+
+
 def lag_pairs(p, burst, window):
     passes = -(-burst.cfg["M"] // 2)
     zr = np.zeros((1, 2, window.shape[1]), dtype=np.int64)
@@ -295,7 +357,7 @@ def hex64(value):
 def write(p, sc, model, items, path):
     lines = [f"{p.lanes} {p.n_max} {p.m_max} {p.delay_beats} {len(model.bursts)}"]
     counts = {"est": 0, "busy": 0, "short": 0, "refused": 0, "reliable": 0, "stored": 0,
-              "no stored": 0, "wrapped": 0}
+              "no stored": 0, "wrapped": 0, "open": 0}
     for burst in model.bursts:
         item = items[sc.tags[burst.t0]]
         # past baud/8 the estimate wraps to the other side of the range
@@ -307,14 +369,20 @@ def write(p, sc, model, items, path):
         window = sym[:, :burst.window]
         beats = max(1, -(-burst.window // p.lanes))
         lanes_last = burst.window - (beats - 1) * p.lanes
+        open_burst = burst in model.fragile
+        alt = alternative(p, sc, burst) if open_burst else None
         c0, lags = (0, [])
-        if burst.estimated:
+        if burst.estimated or (alt and alt["estimated"]):
             c0, lags = lag_pairs(p, burst, window)
         fields = [TAG_BURST, burst.seq, burst.t0, burst.src, burst.cfg["N"], burst.cfg["M"],
                   burst.cfg["thr"], burst.window, beats, lanes_last, int(burst.admitted),
                   int(burst.estimated), int(burst.short), burst.reason, hex64(burst.est),
                   burst.quality, int(burst.reliable), hex64(burst.step), int(burst.fallback),
-                  int(burst.no_stored), hex64(c0), len(lags) // 2]
+                  int(burst.no_stored), hex64(c0), len(lags) // 2, int(open_burst)]
+        if alt:
+            fields += [alt["estimated"], alt["reason"], hex64(alt["est"]), alt["quality"],
+                       alt["reliable"], hex64(alt["step"]), alt["fallback"], alt["no_stored"]]
+            counts["open"] += 1
         lines.append(" ".join(str(v) for v in fields))
         refs = burst.beat_refs[:beats]
         lines += [f"{TAG_BEAT} {text}" for text in beats_hex(np.stack([sc.beat_store[r] for r in refs]))]
@@ -347,7 +415,10 @@ def main():
     planner = Planner(p, args.seed, args.case)
     PLANS[args.case](planner, args.bursts)
     planned = [item["gap"] for item in planner.items]
-    sc, model = settle(p, args.seed, args.case, planner.items)
+    if args.case in OPEN:
+        sc, model = open_run(p, args.seed, args.case, planner.items)
+    else:
+        sc, model = settle(p, args.seed, args.case, planner.items)
     moved = sum(1 for item, gap in zip(planner.items, planned) if item["gap"] != gap)
     os.makedirs(args.out, exist_ok=True)
     counts = write(p, sc, model, planner.items, os.path.join(args.out, "vectors.txt"))
