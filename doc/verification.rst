@@ -81,7 +81,7 @@ reference model, so the testbench holds no arithmetic of its own.
 
 The tests cover every legal N with every M, offsets within 3% of baud/8 on
 both sides, bursts and windows shorter than N, under 256 symbols, of 2M
-symbols or fewer and truncated ones, all-zero and noise windows with
+symbols or fewer and truncated ones, all-zero, noise and clipped windows with
 thresholds from 0 to 0xFFFF, fallbacks to stored estimates and to zero, bursts
 at the sustained rate, waiting and dropped jobs, jobs at the edge of their
 deadline, refused one-beat bursts, and a random start state. The longest test holds 300 bursts, so the sequence number

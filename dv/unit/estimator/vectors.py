@@ -147,6 +147,9 @@ def plan_quality(pl, count):
         elif kind == 2:
             # a weak tone far under the noise
             sym = pl.tone(n, snr_db=-12.0)
+        elif kind == 3 and index % 2:
+            # noise clipped to the input range, which saturates the fourth power
+            sym = noise_burst(pl.channel, n, 2000.0)
         else:
             # good estimates that fill the table for later fallbacks
             sym = pl.tone(n, snr_db=15.0)
