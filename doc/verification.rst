@@ -82,11 +82,11 @@ reference model, so the testbench holds no arithmetic of its own.
 The tests cover every legal N with every M, offsets within 3% of baud/8 on
 both sides, bursts and windows shorter than N, under 256 symbols, of 2M
 symbols or fewer and truncated ones, all-zero, noise and clipped windows with
-thresholds from 0 to 0xFFFF, fallbacks to stored estimates and to zero, bursts
-at the sustained rate, waiting and dropped jobs, jobs at the edge of their
-deadline, refused one-beat bursts, and a random start state. The longest test holds 300 bursts, so the sequence number
-wraps. The m4, n256, l16 and m64 builds run a subset against vectors made for
-their parameters.
+thresholds from 0 to 0xFFFF, fallbacks to stored estimates and to zero,
+bursts at the sustained rate, waiting and dropped jobs, jobs at the edge of
+their deadline, refused one-beat bursts, and a random start state. The
+longest test holds 300 bursts, so the sequence number wraps. The m4, n256,
+l16 and m64 builds run a subset against vectors made for their parameters.
 
 The angles and unwrapped phases of bcr_solve have no port and no signal named
 in the microarchitecture, so they are checked only through the estimate and
