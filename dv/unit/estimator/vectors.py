@@ -1,12 +1,5 @@
 #!/usr/bin/env python3
-"""Window beats and expected estimator results for the dv/unit/estimator testbench.
-
-Every burst is placed in a port-level scenario and run through the reference
-model, which gives its sequence number, settings, window, admission, outcome,
-estimate, quality, fallback and applied step. The lag sums come from the
-model's fourth power and lag-sum functions. The file is written to
-<out>/vectors.txt.
-"""
+"""Window beats and the reference model's results for the estimator testbench."""
 
 import argparse
 import os
@@ -23,7 +16,7 @@ from params import Params  # noqa: E402
 from refmodel import (REASON_BUSY, REASON_NONE, REASON_QUALITY, FragileSchedule,  # noqa: E402
                       Model, burst_symbols, estimate_windows, lag_sums, pow4, schedule,
                       schedule_variants)
-from scenario import Scenario, noise_burst, signal_burst, symbols, zero_burst  # noqa: E402
+from scenario import Scenario, noise_burst, signal_burst, zero_burst  # noqa: E402
 
 TAG_BURST, TAG_BEAT, TAG_LAG, TAG_TABLE, TAG_END = 1, 2, 3, 4, 0
 THR_RESET = 0x0F5C
@@ -63,11 +56,9 @@ class Planner:
         sym, _ = signal_burst(self.channel, count, snr_db=snr_db, freq=freq, scale=scale)
         return sym
 
-    def add(self, sym, n, m, thr=THR_RESET, gap=0, src=None, tlast=True, full=None):
+    def add(self, sym, n, m, thr=THR_RESET, gap=0, src=None, tlast=True):
         item = {"sym": sym, "n": n, "m": m, "thr": thr, "gap": gap, "tlast": tlast,
                 "src": self.src() if src is None else src}
-        if full is not None:
-            item["full"] = full
         self.items.append(item)
         return item
 
