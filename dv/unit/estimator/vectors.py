@@ -161,7 +161,7 @@ def plan_b2b(pl, count):
             # at the sustained rate, every burst estimated
             pl.add(pl.tone(n, snr_db=20.0), n, m, gap=max(0, job - beats) if index % 24 else pl.quiet())
         elif phase == 1:
-            # full windows with no gap: jobs wait, and the late ones are dropped as busy
+            # full windows with no gap: one job waits, and bursts that find both slots taken are refused
             pl.add(pl.tone(n, snr_db=20.0), n, m, gap=0 if index % 24 else pl.quiet())
         elif phase == 2:
             # one-beat bursts at the start spacing: refused for want of a slot, or short
@@ -188,7 +188,7 @@ def plan_deadline(pl, count):
             pl.add(pl.tone(p.n_max, snr_db=20.0), p.n_max, p.m_max, gap=pl.quiet())
             pl.add(pl.tone(p.n_min, snr_db=20.0), p.n_min, 1, gap=0)
         elif kind == 2:
-            # three full windows: the third finds both slots taken
+            # three full windows in a row: both waiting jobs miss their deadline
             for k in range(3):
                 pl.add(pl.tone(p.n_max, snr_db=20.0), p.n_max, p.m_max, gap=0 if k else pl.quiet())
         else:
