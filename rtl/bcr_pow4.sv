@@ -51,26 +51,36 @@ module bcr_pow4
 
   typedef sqc_t [POLS-1:0][LANES-1:0] sq_beat_t;
 
-  function automatic sq_t round_sq(input logic signed [SQ1_W-1:0] value);
-    logic signed [SQ1_W-1:0] shifted;
-    shifted = (value + SQ1_W'(1 << (SQ_SHIFT - 1))) >>> SQ_SHIFT;
-    if (shifted > SQ1_W'((1 << (SQ_W - 1)) - 1)) begin
-      return sq_t'((1 << (SQ_W - 1)) - 1);
-    end else if (shifted < -SQ1_W'(1 << (SQ_W - 1))) begin
-      return sq_t'(-(1 << (SQ_W - 1)));
+  localparam logic signed [SQ1_W-1:0] SQ_HALF = SQ1_W'(1 << (SQ_SHIFT - 1));
+  localparam logic signed [SQ2_W-1:0] Z_HALF = SQ2_W'(1 << (Z_SHIFT - 1));
+
+  typedef logic signed [SQ_W:0] sd_t;
+
+  typedef struct packed {
+    sd_t diff;
+    sd_t sum;
+  } sdc_t;
+
+  typedef sdc_t [POLS-1:0][LANES-1:0] sd_beat_t;
+
+  // The rounding constant is added before the call, and overflow is read from the bits above the
+  // result, which keeps the compare off the end of the carry chain.
+  function automatic sq_t saturate_sq(input logic signed [SQ1_W-1:0] biased);
+    logic [SQ1_W-SQ_SHIFT-SQ_W:0] top;
+    top = biased[SQ1_W-1:SQ_SHIFT+SQ_W-1];
+    if (top != '0 && top != '1) begin
+      return biased[SQ1_W-1] ? sq_t'(-(1 << (SQ_W - 1))) : sq_t'((1 << (SQ_W - 1)) - 1);
     end
-    return sq_t'(shifted);
+    return biased[SQ_SHIFT+:SQ_W];
   endfunction
 
-  function automatic z_t round_z(input logic signed [SQ2_W-1:0] value);
-    logic signed [SQ2_W-1:0] shifted;
-    shifted = (value + SQ2_W'(1 << (Z_SHIFT - 1))) >>> Z_SHIFT;
-    if (shifted > SQ2_W'((1 << (Z_W - 1)) - 1)) begin
-      return z_t'((1 << (Z_W - 1)) - 1);
-    end else if (shifted < -SQ2_W'(1 << (Z_W - 1))) begin
-      return z_t'(-(1 << (Z_W - 1)));
+  function automatic z_t saturate_z(input logic signed [SQ2_W-1:0] biased);
+    logic [SQ2_W-Z_SHIFT-Z_W:0] top;
+    top = biased[SQ2_W-1:Z_SHIFT+Z_W-1];
+    if (top != '0 && top != '1) begin
+      return biased[SQ2_W-1] ? z_t'(-(1 << (Z_W - 1))) : z_t'((1 << (Z_W - 1)) - 1);
     end
-    return z_t'(shifted);
+    return biased[Z_SHIFT+:Z_W];
   endfunction
 
   // lanes in use
@@ -103,6 +113,8 @@ module bcr_pow4
   // first squaring
   sq_beat_t                   sq_nxt;
   sq_beat_t                   sq_r;
+  sd_beat_t                   sd_nxt;
+  sd_beat_t                   sd_r;
   logic                       sq_valid_r;
   tap_side_t                  sq_side_r;
   logic      [WIN_BEAT_W-1:0] sq_beat_r;
@@ -113,11 +125,26 @@ module bcr_pow4
         logic signed [SQ1_W-1:0] a;
         logic signed [SQ1_W-1:0] b;
         cplx_t                   r;
+        sq_t                     sq_i;
+        sq_t                     sq_q;
         r = (pol == 0) ? i_tap_data.x[lane] : i_tap_data.y[lane];
-        a = tap_lane_on[lane] ? SQ1_W'(r.i) : '0;
-        b = tap_lane_on[lane] ? SQ1_W'(r.q) : '0;
-        sq_nxt[pol][lane].i = round_sq(a * a - b * b);
-        sq_nxt[pol][lane].q = round_sq((a * b) <<< 1);
+        a = SQ1_W'(r.i);
+        b = SQ1_W'(r.q);
+        sq_i = saturate_sq(a * a - b * b + SQ_HALF);
+        sq_q = saturate_sq(((a * b) <<< 1) + SQ_HALF);
+        sq_nxt[pol][lane].i = sq_i;
+        sq_nxt[pol][lane].q = sq_q;
+
+        // operands of the second real part, i^2 - q^2 = (i + q)(i - q)
+        sd_nxt[pol][lane].sum = sd_t'(sq_i) + sd_t'(sq_q);
+        sd_nxt[pol][lane].diff = sd_t'(sq_i) - sd_t'(sq_q);
+
+        // An unused lane squares to zero, so it is cleared after the arithmetic, which takes the
+        // lane count decode off the head of the path.
+        if (!tap_lane_on[lane]) begin
+          sq_nxt[pol][lane] = '0;
+          sd_nxt[pol][lane] = '0;
+        end
       end
     end
   end
@@ -132,6 +159,7 @@ module bcr_pow4
 
   always_ff @(posedge i_clk) begin
     sq_r      <= sq_nxt;
+    sd_r      <= sd_nxt;
     sq_side_r <= i_tap_side;
     sq_beat_r <= tap_beat[WIN_BEAT_W-1:0];
   end
@@ -148,12 +176,16 @@ module bcr_pow4
       for (int pol = 0; pol < POLS; pol++) begin
         logic signed [SQ2_W-1:0] a;
         logic signed [SQ2_W-1:0] b;
+        logic signed [SQ2_W-1:0] sum;
+        logic signed [SQ2_W-1:0] diff;
         z_t                      z_i;
         z_t                      z_q;
-        a   = SQ2_W'(sq_r[pol][lane].i);
-        b   = SQ2_W'(sq_r[pol][lane].q);
-        z_i = round_z(a * a - b * b);
-        z_q = round_z((a * b) <<< 1);
+        a    = SQ2_W'(sq_r[pol][lane].i);
+        b    = SQ2_W'(sq_r[pol][lane].q);
+        sum  = SQ2_W'(sd_r[pol][lane].sum);
+        diff = SQ2_W'(sd_r[pol][lane].diff);
+        z_i  = saturate_z(sum * diff + Z_HALF);
+        z_q  = saturate_z(((a * b) <<< 1) + Z_HALF);
         if (pol == 0) begin
           z_nxt.x[lane].i = z_i;
           z_nxt.x[lane].q = z_q;
@@ -314,6 +346,18 @@ module bcr_pow4
 
   assign shadow_acc_nxt = (c0_pair_first_r ? '0 : shadow_acc_r) + shadow_beat_b_r;
 
+  logic sd_match;
+
+  always_comb begin
+    sd_match = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int pol = 0; pol < POLS; pol++) begin
+        sd_match &= sd_r[pol][lane].sum == sd_t'(sq_r[pol][lane].i) + sd_t'(sq_r[pol][lane].q);
+        sd_match &= sd_r[pol][lane].diff == sd_t'(sq_r[pol][lane].i) - sd_t'(sq_r[pol][lane].q);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     shadow_beat_a_r <= shadow_beat;
     shadow_beat_b_r <= shadow_beat_a_r;
@@ -333,10 +377,16 @@ module bcr_pow4
         (z_valid_r && z_side_r.last) |-> ##C0_LAT (SHADOW_W'(o_c0) == shadow_acc_r);
   endproperty
 
+  property p_sum_diff;
+    @(posedge i_clk) disable iff (!i_rst_n) sq_valid_r |-> sd_match;
+  endproperty
+
   a_c0_headroom :
   assert property (p_c0_headroom);
   a_c0_on_time :
   assert property (p_c0_on_time);
+  a_sum_diff :
+  assert property (p_sum_diff);
 `endif
 
   property p_beat_in_window;
