@@ -337,7 +337,7 @@ module bcr_solve_pass
       .B2_W   (CO_W),
       .C_W    (NUM_W),
       .OUT_W  (NUM_W),
-      .A_CHUNK(ANG_W),
+      .A_CHUNK(ANG_W / 2),
       .B_CHUNK(12),
       .SPLIT  (NUM_W / 2)
   ) u_final (
