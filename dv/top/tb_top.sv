@@ -1,3 +1,8 @@
+// The gate-level simulation defines TB_DUT as the module that holds the netlist.
+`ifndef TB_DUT
+`define TB_DUT bcr_top
+`endif
+
 module tb;
   import bcr_pkg::*;
 
@@ -43,7 +48,7 @@ module tb;
   logic pslverr;
   logic irq;
 
-  bcr_top dut (
+  `TB_DUT dut (
       .i_clk     (clk),
       .i_rst_n   (rst_n),
       .i_s_tvalid(s_tvalid),
@@ -68,7 +73,7 @@ module tb;
       .o_irq     (irq)
   );
 
-  bind bcr_top tb_port_checks u_port_checks (.*);
+  bind `TB_DUT tb_port_checks u_port_checks (.*);
 
   always #1 clk = ~clk;
 
@@ -128,6 +133,15 @@ module tb;
 
   apb_op_t apb_ops[$];
   bit counters_cleared = 0;
+
+  // A netlist keeps no result queue pushes, so its run gives +skip_latency to pass over the
+  // latency lines, which are then reported as not checked.
+  bit skip_latency = 0;
+
+  // known control outputs, asked for by +x_checks
+  bit x_checks = 0;
+  bit reset_seen = 0;
+  bit reset_done = 0;
 
   // run state
   int cycle = 0;
@@ -879,9 +893,54 @@ module tb;
     apb_reset_seen = !rst_n;
   endfunction
 
+  // Once the first reset has ended, every control output and every flag of o_m_tuser must be
+  // known in every cycle, with o_m_tvalid low or high. A netlist that starts from X shows here
+  // the registers that its reset leaves unknown.
+  function automatic void check_known();
+    tuser_out_raw_t user;
+    logic [7:0] flags;
+    if (!rst_n) begin
+      reset_seen = 1;
+    end else if (reset_seen) begin
+      reset_done = 1;
+    end
+    if (!x_checks || !reset_done) begin
+      return;
+    end
+    user = tuser_out_raw_t'(m_tuser[RAW_W-1:0]);
+    flags = {
+      user.first,
+      user.rec.res.fallback,
+      user.rec.res.no_stored,
+      user.rec.found_x,
+      user.rec.found_y,
+      user.rec.bad,
+      user.rec.bad_trunc,
+      user.rec.bad_overrun
+    };
+    tb_pkg::count();
+    if ($isunknown({m_tvalid, m_tlast, pready, pslverr, irq, flags})) begin
+      tb_pkg::error($sformatf(
+                    "cycle %0d: unknown control output: tvalid %b tlast %b pready %b pslverr %b irq %b tuser flags %b",
+                    cycle,
+                    m_tvalid,
+                    m_tlast,
+                    pready,
+                    pslverr,
+                    irq,
+                    flags
+                    ));
+    end
+  endfunction
+
   // latency of the result pushes
   function automatic void check_latency();
     if (lat_idx.size() == 0) begin
+      return;
+    end
+    if (!HAVE_RES_PUSH && skip_latency) begin
+      $display("NOTE %s: %0d latency lines not checked, this build has no result queue pushes",
+               name, lat_idx.size());
       return;
     end
     if (!HAVE_RES_PUSH) begin
@@ -943,6 +1002,7 @@ module tb;
       end_segment();
     end
     prev_rst_n = rst_n;
+    check_known();
 
     if (rst_n && m_tvalid === 1'b1 && m_tready) begin
       take_beat();
@@ -1001,6 +1061,8 @@ module tb;
     end
     void'($value$plusargs("max_errors=%d", tb_pkg::max_errors));
     void'($value$plusargs("watchdog=%d", drain_max));
+    x_checks = $test$plusargs("x_checks");
+    skip_latency = $test$plusargs("skip_latency");
 
     read_mode();
     read_exp();

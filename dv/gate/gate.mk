@@ -1,0 +1,18 @@
+# gate-level simulation of the 16-lane build, one top-level test from X
+
+GATE_DEFINES := BCR_LANES=16
+GATE_TESTS := dv/top_l16/tests.txt
+GATE_TEST := smoke
+GATE_SUFFIX := _gl
+GATE_OUT := build/gate
+
+# functional cell models of the platform, regular threshold, and its empty models of the physical
+# cells
+ASAP7_MODEL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELL_MODELS = $(wildcard $(ASAP7_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v) $(ASAP7_MODEL_DIR)/empty.v
+
+GATE_NETLIST ?= $(GATE_OUT)/netlist.v
+GATE_RUN ?= $(GATE_OUT)/$(GATE_TEST)
+
+# more plusargs for the testbench, such as +max_errors=N
+GATE_ARGS ?=

@@ -1,0 +1,11 @@
+// gate-level testbench, paths relative to the repository root; the netlist and the cell models
+// are added on the command line
++define+BCR_LANES=16
++define+TB_DUT=tb_gate_dut
++define+TB_NO_RES_PUSH
+rtl/bcr_pkg.sv
+-f dv/models/models.f
+dv/top/tb_pkg.sv
+dv/top/tb_port_checks.sv
+dv/gate/tb_gate_dut.sv
+dv/top/tb_top.sv
