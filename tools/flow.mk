@@ -75,11 +75,51 @@ include syn/synth.mk
 
 SYNTH_THREADS ?= 4
 
+SYNTH_ENV = SYNTH_TOP='$(SYNTH_TOP)' SYNTH_FILES='$(SYNTH_FILES)' SYNTH_SDC='$(SYNTH_SDC)' \
+	SYNTH_RESET='$(SYNTH_RESET)' SYNTH_UNITS='$(SYNTH_UNITS)' \
+	SYNTH_CELL_LIBS='$(SYNTH_CELL_LIBS)' SYNTH_MACRO_LIBS='$(SYNTH_MACRO_LIBS)' \
+	SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_THREADS='$(SYNTH_THREADS)' SYNTH_MARGIN='$(SYNTH_MARGIN)'
+
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 2; }
 	@mkdir -p $(SYNTH_OUT)
-	SYNTH_TOP='$(SYNTH_TOP)' SYNTH_FILES='$(SYNTH_FILES)' SYNTH_SDC='$(SYNTH_SDC)' \
-	SYNTH_RESET='$(SYNTH_RESET)' SYNTH_OUT='$(SYNTH_OUT)' SYNTH_UNITS='$(SYNTH_UNITS)' \
-	SYNTH_CELL_LIBS='$(SYNTH_CELL_LIBS)' SYNTH_MACRO_LIBS='$(SYNTH_MACRO_LIBS)' \
-	SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_THREADS='$(SYNTH_THREADS)' SYNTH_MARGIN='$(SYNTH_MARGIN)' \
+	$(SYNTH_ENV) SYNTH_OUT='$(SYNTH_OUT)' \
 	gatesyn tools/synth.tcl 2> $(SYNTH_OUT)/synth.log || { tail -n 20 $(SYNTH_OUT)/synth.log; exit 1; }
+
+# gate-level simulation, settings in dv/gate/gate.mk: the 16-lane build synthesized with the
+# settings above, its modules renamed, and one top-level test run on it from X with +x_checks
+include dv/gate/gate.mk
+
+.PHONY: gate gate-sim
+
+gate:
+	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 2; }
+	@rm -rf $(GATE_OUT) && mkdir -p $(GATE_OUT)/synth
+	@start=$$(date +%s); \
+	$(SYNTH_ENV) SYNTH_OUT='$(GATE_OUT)/synth' SYNTH_DEFINES='$(GATE_DEFINES)' SYNTH_TIMING=report \
+	gatesyn tools/synth.tcl > $(GATE_OUT)/synth/synth.out 2> $(GATE_OUT)/synth/synth.log \
+	|| { tail -n 20 $(GATE_OUT)/synth/synth.out $(GATE_OUT)/synth/synth.log; exit 1; }; \
+	echo "gate: synthesis took $$(( $$(date +%s) - start )) s"
+	python3 dv/gate/rename.py --suffix $(GATE_SUFFIX) $(GATE_OUT)/synth/bcr_top.v $(GATE_NETLIST)
+	@$(MAKE) --no-print-directory gate-sim
+
+# the simulation alone, of GATE_NETLIST
+gate-sim:
+	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 2; }
+	@test -f $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST), run make gate"; exit 2; }
+	@test $(words $(filter-out %/empty.v,$(GATE_CELL_MODELS))) -gt 0 \
+	|| { echo "gate: no cell models in $(ASAP7_MODEL_DIR)"; exit 2; }
+	@for model in $(GATE_CELL_MODELS); do test -f $$model || { echo "gate: no $$model"; exit 2; }; done
+	@rm -rf $(GATE_RUN) && mkdir -p $(GATE_RUN)
+	@line=$$(awk -F'|' '{ name = $$1; gsub(/ /, "", name) } name == "$(GATE_TEST)" { print $$3 }' $(GATE_TESTS)); \
+	test -n "$$line" || { echo "gate: no test $(GATE_TEST) in $(GATE_TESTS)"; exit 2; }; \
+	BUILD=$(GATE_RUN) sh -c "$$line" > $(GATE_RUN)/vectors.log 2>&1 \
+	|| { cat $(GATE_RUN)/vectors.log; echo "gate: the vectors of $(GATE_TEST) were not written"; exit 1; }
+	@start=$$(date +%s); \
+	poppy sim -nospecify --timescale 1ns/1ps -f dv/gate/sim.f $(GATE_CELL_MODELS) $(GATE_NETLIST) \
+		--top tb --seed 1 --cache $(GATE_RUN)/cache \
+		+name=gate_$(GATE_TEST) +build=$(GATE_RUN) +x_checks +skip_latency $(GATE_ARGS) > $(GATE_RUN)/test.log 2>&1; \
+	status=$$?; \
+	echo "gate: simulation took $$(( $$(date +%s) - start )) s, log $(GATE_RUN)/test.log"; \
+	grep -E '^(PASS|FAIL|ERROR) ' $(GATE_RUN)/test.log | head -n 20; \
+	test $$status -eq 0 && grep -q '^PASS gate_$(GATE_TEST) ' $(GATE_RUN)/test.log

@@ -13,6 +13,15 @@ proc setting {name} {
     return [string trim $env($name)]
 }
 
+# an optional setting may be empty or unset
+proc optional_setting {name default} {
+    global env
+    if {![info exists env($name)] || [string trim $env($name)] eq ""} {
+        return $default
+    }
+    return [string trim $env($name)]
+}
+
 # file list: one path a line, // comments
 proc read_file_list {path} {
     if {![file isfile $path]} {
@@ -64,6 +73,11 @@ set macro_libs [setting SYNTH_MACRO_LIBS]
 set dont_use [setting SYNTH_DONT_USE]
 set threads [setting SYNTH_THREADS]
 set margin [setting SYNTH_MARGIN]
+set defines [optional_setting SYNTH_DEFINES {}]
+set timing_rule [optional_setting SYNTH_TIMING fail]
+if {$timing_rule ni {fail report}} {
+    fail "SYNTH_TIMING is $timing_rule, not fail or report"
+}
 
 file mkdir $out
 foreach stale [glob -nocomplain -directory $out *.txt *.v] {
@@ -80,7 +94,13 @@ read_liberty {*}$cell_libs
 read_liberty {*}$macro_libs
 set_dont_use $dont_use
 
-# design
+# design, with the defines of a smaller build
+foreach define $defines {
+    if {![regexp {^[A-Za-z_][A-Za-z0-9_]*=\S+$} $define]} {
+        fail "SYNTH_DEFINES holds $define, not NAME=VALUE"
+    }
+    read_rtl -define $define
+}
 read_rtl -top $top {*}[read_file_list $file_list]
 set_keep_hierarchy $units
 set_design_rules -same_polarity
@@ -238,6 +258,11 @@ close $summary
 puts [read_text $out/summary.txt]
 
 if {$design_slack < 0 || $estimate_slack + $margin < 0 || $failing > 0} {
-    fail "negative setup slack; see $out/summary.txt and $out/paths_*.txt"
+    if {$timing_rule ne "report"} {
+        fail "negative setup slack; see $out/summary.txt and $out/paths_*.txt"
+    }
+    puts "synth: negative setup slack, reported only; see $out/summary.txt"
+    puts "synth: netlist written"
+    exit 0
 }
 puts "synth: PASS"
