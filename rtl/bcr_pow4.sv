@@ -125,25 +125,19 @@ module bcr_pow4
         logic signed [SQ1_W-1:0] a;
         logic signed [SQ1_W-1:0] b;
         cplx_t                   r;
-        logic signed [SQ1_W-1:0] biased_i;
-        logic signed [SQ1_W-1:0] biased_q;
-        logic                    corner;
+        sq_t                     sq_i;
+        sq_t                     sq_q;
         r = (pol == 0) ? i_tap_data.x[lane] : i_tap_data.y[lane];
         a = SQ1_W'(r.i);
         b = SQ1_W'(r.q);
-        biased_i = a * a - b * b + SQ_HALF;
-        biased_q = ((a * b) <<< 1) + SQ_HALF;
-        sq_nxt[pol][lane].i = saturate_sq(biased_i);
-        sq_nxt[pol][lane].q = saturate_sq(biased_q);
+        sq_i = saturate_sq(a * a - b * b + SQ_HALF);
+        sq_q = saturate_sq(((a * b) <<< 1) + SQ_HALF);
+        sq_nxt[pol][lane].i = sq_i;
+        sq_nxt[pol][lane].q = sq_q;
 
-        // Operands of the second real part, i^2 - q^2 = (i + q)(i - q). They are formed from the
-        // squares before saturation, which keeps the clamp off this path. Only the imaginary
-        // part of (-512, -512) saturates, to one below its value.
-        corner = (r.i == SYM_W'(SYM_MIN)) && (r.q == SYM_W'(SYM_MIN));
-        sd_nxt[pol][lane].sum = sd_t'(biased_i >>> SQ_SHIFT) + sd_t'(biased_q >>> SQ_SHIFT)
-            - sd_t'(corner);
-        sd_nxt[pol][lane].diff = sd_t'(biased_i >>> SQ_SHIFT) - sd_t'(biased_q >>> SQ_SHIFT)
-            + sd_t'(corner);
+        // operands of the second real part, i^2 - q^2 = (i + q)(i - q)
+        sd_nxt[pol][lane].sum = sd_t'(sq_i) + sd_t'(sq_q);
+        sd_nxt[pol][lane].diff = sd_t'(sq_i) - sd_t'(sq_q);
 
         // An unused lane squares to zero, so it is cleared after the arithmetic, which takes the
         // lane count decode off the head of the path.
@@ -394,18 +388,6 @@ module bcr_pow4
   a_sum_diff :
   assert property (p_sum_diff);
 `endif
-
-  // the sum and difference of the first squaring assume that only (-512, -512) saturates
-  localparam int SYM_HALF = 1 << (SYM_W - 1);
-  localparam int SQ_LIMIT = 1 << (SQ_W - 1);
-  localparam int SQ_I_PEAK = (SYM_HALF * SYM_HALF + (1 << (SQ_SHIFT - 1))) >> SQ_SHIFT;
-  localparam int SQ_Q_PEAK = (2 * SYM_HALF * SYM_HALF + (1 << (SQ_SHIFT - 1))) >> SQ_SHIFT;
-  localparam int SQ_Q_NEXT = (2 * SYM_HALF * (SYM_HALF - 1) + (1 << (SQ_SHIFT - 1))) >> SQ_SHIFT;
-
-  initial begin
-    assert (SQ_I_PEAK < SQ_LIMIT && SQ_Q_PEAK == SQ_LIMIT && SQ_Q_NEXT < SQ_LIMIT)
-    else $error("bcr_pow4: the first squaring saturates other than at (-512, -512)");
-  end
 
   property p_beat_in_window;
     @(posedge i_clk) disable iff (!i_rst_n) i_tap_valid |-> (int'(tap_beat) < WIN_BEATS_MAX);
