@@ -1,7 +1,9 @@
-# gate-level simulation of the 16-lane build, one top-level test from X
+# gate-level simulation of the production build, one top-level test from X
 
-GATE_DEFINES := BCR_LANES=16
-GATE_TESTS := dv/top_l16/tests.txt
+# The production netlist runs smoke in under a minute, so it is taken rather than a smaller build.
+# For the 16-lane build, set GATE_DEFINES to BCR_LANES=16 and GATE_TESTS to dv/top_l16/tests.txt.
+GATE_DEFINES :=
+GATE_TESTS := dv/top/tests.txt
 GATE_TEST := smoke
 GATE_SUFFIX := _gl
 GATE_OUT := build/gate
