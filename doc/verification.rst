@@ -403,6 +403,77 @@ applied to a copy of ``rtl/`` under ``build/mutants``.
 ``make mutants`` ran the 30 rows in a full CI run, and all 30 were killed as
 the table expects, in 18 s.
 
+Gate-level simulation
+---------------------
+
+``make gate`` runs one top-level test on a synthesized netlist and is part of
+the release checks, outside CI. It synthesizes the production build
+(``rtl/bcr.f``) with the settings of ``make synth``, gives every module of the
+netlist the suffix ``_gl`` so that no name meets an RTL module, and runs the
+netlist in the team simulator with the platform's regular-threshold cell
+models and the macro models of ``dv/models/``. Timing checks and specify
+paths are off, and every register starts at x. The test is ``top/smoke``,
+with vectors from the same generator command, and the testbench is
+``dv/top/tb_top.sv`` with ``TB_DUT`` naming the wrapper
+``dv/gate/tb_gate_dut.sv``. The wrapper delays each output by 100 ps, so that
+the testbench reads the values from before a clock edge, as it does with the
+RTL. ``make gate-sim`` runs the simulation alone on ``GATE_NETLIST``.
+
+The production netlist is simulated rather than the 16-lane one, because it
+runs ``smoke`` in under a minute, and the 16-lane build took no less time to
+synthesize. Both synthesis runs are dominated by the check state of
+bcr_ingress, which synthesis reads and then removes. The 16-lane build can be
+chosen in ``dv/gate/gate.mk``.
+
+The run adds two plusargs to the test. ``+x_checks`` makes the testbench check
+that o_m_tvalid, o_m_tlast, o_pready, o_pslverr, o_irq and the one-bit flags
+of o_m_tuser (first, fallback, no_stored, found_x, found_y, bad, bad_trunc and
+bad_overrun) are known in every cycle after the first reset ends, whatever
+o_m_tvalid is. ``+skip_latency`` lets the latency lines of ``bursts.txt`` go
+unchecked, because the netlist keeps no result queue pushes, and the log then
+says how many were not checked. Every beat, APB response and port check is
+compared as in the RTL run.
+
+``top_l16/smoke_x_checks`` runs the same X checks on the RTL in CI. Verilator
+has two states, so there the X checks cannot fail, and only the run in the
+team simulator shows an unknown output.
+
+The figures below were measured by ``make gate`` and by ``make gate-sim``
+with ``GATE_ARGS=+max_errors=100000``, so that the run went on to its end, on
+a shared machine. The 16-lane build was run with the settings of the note in
+``dv/gate/gate.mk``, on the RTL as it was before the final dot product of
+bcr_solve took 12-bit chunks, and its synthesis ran while the machine was
+more heavily loaded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - cells
+     - synthesis (s)
+     - simulation of ``smoke`` (s)
+     - result
+   * - production
+     - 1,440,271
+     - 506
+     - 27
+     - no mismatch in beats, APB responses or port checks; X checks fail in
+       cycles 4 to 234
+   * - 16-lane
+     - 421,190
+     - 948
+     - 14
+     - no mismatch in beats, APB responses or port checks; X checks fail in
+       cycles 4 to 621
+
+The X checks fail on o_m_tlast and the o_m_tuser flags, which are x from the
+end of reset until the first output beat, as in the RTL, because bcr_egress
+loads them without a reset. ``make gate`` therefore fails, and
+``top_l16/smoke_x_checks`` is a listed known issue. Copies of both netlists
+whose bcr_egress instance was tied out of reset failed the X check with
+o_m_tvalid unknown from cycle 4 on, which the netlists as synthesized never
+show.
+
 CI time
 -------
 
