@@ -86,8 +86,8 @@ synth:
 	$(SYNTH_ENV) SYNTH_OUT='$(SYNTH_OUT)' \
 	gatesyn tools/synth.tcl 2> $(SYNTH_OUT)/synth.log || { tail -n 20 $(SYNTH_OUT)/synth.log; exit 1; }
 
-# gate-level simulation, settings in dv/gate/gate.mk: the 16-lane build synthesized with the
-# settings above, its modules renamed, and one top-level test run on it from X with +x_checks
+# gate-level simulation, settings in dv/gate/gate.mk: the build synthesized with the settings
+# above, its modules renamed, and one top-level test run on it from X with +x_checks
 include dv/gate/gate.mk
 
 .PHONY: gate gate-sim
@@ -116,7 +116,7 @@ gate-sim:
 	BUILD=$(GATE_RUN) sh -c "$$line" > $(GATE_RUN)/vectors.log 2>&1 \
 	|| { cat $(GATE_RUN)/vectors.log; echo "gate: the vectors of $(GATE_TEST) were not written"; exit 1; }
 	@start=$$(date +%s); \
-	poppy sim -nospecify --timescale 1ns/1ps -f dv/gate/sim.f $(GATE_CELL_MODELS) $(GATE_NETLIST) \
+	poppy sim -nospecify --timescale 1ns/1ps $(addprefix +define+,$(GATE_DEFINES)) -f dv/gate/sim.f $(GATE_CELL_MODELS) $(GATE_NETLIST) \
 		--top tb --seed 1 --cache $(GATE_RUN)/cache \
 		+name=gate_$(GATE_TEST) +build=$(GATE_RUN) +x_checks +skip_latency $(GATE_ARGS) > $(GATE_RUN)/test.log 2>&1; \
 	status=$$?; \
