@@ -1,0 +1,20 @@
+# gate-level simulation of the production build, one top-level test from X
+
+# The production netlist runs smoke in under a minute, so it is taken rather than a smaller build.
+# For the 16-lane build, set GATE_DEFINES to BCR_LANES=16 and GATE_TESTS to dv/top_l16/tests.txt.
+GATE_DEFINES :=
+GATE_TESTS := dv/top/tests.txt
+GATE_TEST := smoke
+GATE_SUFFIX := _gl
+GATE_OUT := build/gate
+
+# functional cell models of the platform, regular threshold, and its empty models of the physical
+# cells
+ASAP7_MODEL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELL_MODELS = $(wildcard $(ASAP7_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v) $(ASAP7_MODEL_DIR)/empty.v
+
+GATE_NETLIST ?= $(GATE_OUT)/netlist.v
+GATE_RUN ?= $(GATE_OUT)/$(GATE_TEST)
+
+# more plusargs for the testbench, such as +max_errors=N
+GATE_ARGS ?=
