@@ -284,11 +284,19 @@ module bcr_egress
   assign o_m_tvalid = out_valid_r && i_rst_n;
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_m_tuser <= '0;
+      o_m_tlast <= 1'b0;
+    end else if (move) begin
+      o_m_tuser <= TUSER_OUT_W'(out_user);
+      o_m_tlast <= stage_last_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (move) begin
       o_m_tdata.x <= rotate(rd_entry.data.x, stage_dec_r.rot_x, rd_entry.lanes);
       o_m_tdata.y <= rotate(rd_entry.data.y, stage_dec_r.rot_y, rd_entry.lanes);
-      o_m_tuser   <= TUSER_OUT_W'(out_user);
-      o_m_tlast   <= stage_last_r;
     end
   end
 
