@@ -50,7 +50,7 @@ module bcr_xcorr
     return PASS_W'(({1'b0, m} + 1'b1) >> 1);
   endfunction
 
-  // latest start that still leaves the job and the back end inside the delay line
+  // latest first operand whose result is queued a cycle before the first beat leaves the line
   function automatic logic [TS_W-1:0] job_limit(input logic [TS_W-1:0] t_first,
                                                 input logic [N_W-1:0] n, input logic [M_W-1:0] m);
     logic [PER_PASS_W-1:0] per_pass;
@@ -490,7 +490,9 @@ module bcr_xcorr
     if (z_first) begin
       slot_seq_r[z_slot]   <= i_z_side.seq;
       slot_m_r[z_slot]     <= i_z_side.cfg.m;
-      slot_limit_r[z_slot] <= job_limit(i_z_side.t_first, i_z_side.cfg.n, i_z_side.cfg.m);
+      // A stored job reads its first operand a cycle after it starts, so its limit is one
+      // cycle earlier than that of a job started on arrival.
+      slot_limit_r[z_slot] <= job_limit(i_z_side.t_first, i_z_side.cfg.n, i_z_side.cfg.m) - 1'b1;
       slot_end_r[z_slot]   <= eq_tail_idx;
     end
   end
