@@ -586,10 +586,20 @@ def schedule_variants():
     return variants
 
 
-def robust_schedule(p, bursts):
+def exact_deadline_variants():
+    # the deadline is a rule of the specification, so only the other timings move
+    variants = []
+    for timing in schedule_variants():
+        timing = dict(timing, tail=NOMINAL_TIMING["tail"])
+        if timing not in variants:
+            variants.append(timing)
+    return variants
+
+
+def robust_schedule(p, bursts, variants=None):
     nominal = schedule(p, bursts, NOMINAL_TIMING)
     fragile = set()
-    for timing in schedule_variants()[1:]:
+    for timing in (variants or schedule_variants())[1:]:
         other = schedule(p, bursts, timing)
         fragile.update(k for k, (a, b) in enumerate(zip(nominal, other)) if a[0] != b[0])
     return nominal, sorted(fragile)
@@ -656,7 +666,8 @@ class Model:
         self.fragile = []
         for segment in range(segments + 1):
             members = [b for b in bursts if b.segment == segment]
-            nominal, fragile = robust_schedule(p, members)
+            variants = exact_deadline_variants() if getattr(sc, "exact_deadline", False) else None
+            nominal, fragile = robust_schedule(p, members, variants)
             for burst, (result, admitted) in zip(members, nominal):
                 burst.admitted = admitted
                 burst.estimated = result == "est"

@@ -27,6 +27,7 @@ class Scenario:
         self.apb = []
         self.mode = "exact"
         self.allow_fragile = False
+        self.exact_deadline = False
         self.latency = {}
         self.notes = []
         self.extra = {}
