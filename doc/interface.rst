@@ -372,19 +372,28 @@ it waits until its window is complete and reads every pass from the window
 store. A pass lasts ``max(N/LANES, 6)`` cycles, and a job takes
 ``ceil(M/2)`` passes.
 
-A pass over a window shorter than N lasts ``max(ceil(W/LANES), 6)`` cycles for a
-window of W symbols. The deadline is always counted with the full N: a job
-must be able to finish ``ceil(M/2) * max(N/LANES, 6)`` cycles after its start,
-plus the 22 cycles of the estimator's front and back ends, before its burst's
-first beat leaves the delay line. A job that can start at the burst's first
-beat is checked then. A waiting job is checked in every cycle once its window
-is complete and it is the oldest waiting job, and it is dropped with reason
-busy in the first cycle in which starting it would miss the deadline. A
-dropped job frees its slot in that cycle. The sustained rate is one estimated
-burst per ``ceil(M/2) * max(N/LANES, 6)`` cycles. Bursts that start at least
-that far apart are all estimated. At N = 512 and M = 16 (64 cycles), one burst
-of any length between longer bursts costs no estimate, because the second slot
-holds its window.
+A pass over a window shorter than N lasts ``max(ceil(W/LANES), 6)`` cycles for
+a window of W symbols. Job times are counted in cycles at the input port. A
+job that starts on arrival starts in the cycle of its burst's first beat. The
+passes of a job follow one another without a gap, and a waiting job can start
+in the cycle after the last pass of the job before it.
+
+The deadline is always counted with the full N. A job that starts s cycles
+after its burst's first beat is estimated only when
+``s + ceil(M/2) * max(N/LANES, 6) + 22 <= DELAY_BEATS``, where the 22 cycles
+are those of the estimator's front and back ends. A job that meets this rule
+has its result in the NCO's queue at most DELAY_BEATS - 1 cycles after the
+burst's first beat, one cycle before that beat leaves the delay line. A job
+that can start at the burst's first beat is checked then. A waiting job is
+checked in every cycle once its window is complete and it is the oldest
+waiting job, and it is dropped with reason busy in the first cycle in which
+starting it would miss the deadline. A dropped job frees its slot in that
+cycle.
+
+The sustained rate is one estimated burst per ``ceil(M/2) * max(N/LANES, 6)``
+cycles. Bursts that start at least that far apart are all estimated. At
+N = 512 and M = 16 (64 cycles), one burst of any length between longer bursts
+costs no estimate, because the second slot holds its window.
 
 Sequence of results
 ^^^^^^^^^^^^^^^^^^^

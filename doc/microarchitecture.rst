@@ -117,6 +117,19 @@ N = 1024 and M = 16. bcr_pkg derives it as
 ``ceil(M_MAX/2) * max(N_MAX/LANES, 6) + 32`` and bcr_top checks it at
 elaboration.
 
+The deadline check in bcr_xcorr compares the time base of bcr_ingress with a
+limit derived from the burst's first-beat time at the input port (t_first).
+The limit is the last cycle in which the job's first operand may reach the
+MACs, ``t_first + DELAY_BEATS - 18 - ceil(M/2) * max(N/LANES, 6)``. The
+result is in the queue 18 cycles after the last operand, so a job at its limit
+has its result there one cycle before the first beat reaches bcr_nco. A job
+that starts on arrival takes its first operand in its start cycle, four cycles
+after the first beat. A stored job starts one cycle ahead of its first operand,
+which is read from the window store, and its slot therefore keeps a limit one
+cycle earlier. A job that starts on arrival is at least 10 cycles inside its
+limit in every build, because the delay line's 32 cycles of margin exceed the
+22 of the front and back ends.
+
 Pipelines
 ---------
 
