@@ -101,6 +101,16 @@ the outcome that the design shows first (a job start, or the job end) and
 then expects the model's result for that outcome, so a job started at the last
 cycle the design allows must still push its result by the deadline.
 
+The top-level test ``deadline_edge`` leaves no decision open. Its model takes
+the deadline rule of the specification as exact and keeps every other timing
+8 cycles from its boundary. Each waiting job waits behind a job of N_MAX and
+M_MAX that started on arrival, and its first beat is moved from 2 cycles
+inside its deadline to 2 cycles outside in steps of one cycle. The waiting
+windows are 256, 512 and N_MAX symbols, each with the largest M that still
+lets the job wait for the correlator. A limit one cycle off in either
+direction changes the outcome of one burst of each sweep, which the record
+comparison reports.
+
 Coverage
 --------
 
