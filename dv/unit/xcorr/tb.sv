@@ -268,9 +268,9 @@ module tb;
     return job_cycles(N_MAX, M_MAX) + 2 * BACK_CYCLES + 40;
   endfunction
 
-  // status of a job that starts this many cycles after its burst's first beat
+  // status of a stored job that starts this many cycles after its burst's first beat
   function automatic int status_at(input int start, input int n, input int m);
-    return (start <= DELAY_BEATS - BACK_CYCLES - job_cycles(n, m)) ? JOB_DONE : JOB_BUSY;
+    return (start + 1 <= DELAY_BEATS - BACK_CYCLES - job_cycles(n, m)) ? JOB_DONE : JOB_BUSY;
   endfunction
 
   function automatic int pick_m(input int choice);
@@ -611,7 +611,8 @@ module tb;
     end
 
     if (was_waiting && at > m_wait[0].last_z) begin
-      if (at > m_wait[0].limit) begin
+      // a stored job's first operand follows its start by a cycle
+      if (at + 1 > m_wait[0].limit) begin
         m_wait[0].expect_status = JOB_BUSY;
         m_wait[0].free_at = at;
         void'(m_wait.pop_front());
