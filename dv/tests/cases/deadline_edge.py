@@ -1,5 +1,5 @@
 from refmodel import MARGIN, NOMINAL_TIMING
-from scenario import Scenario, legal_m, legal_n, new_channel, outcome_note, random_word, signal_burst
+from scenario import Scenario, legal_m, legal_n, new_channel, random_word, signal_burst
 
 SWEEP = range(-2, 3)
 CFG_WRITE = 8
