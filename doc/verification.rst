@@ -106,10 +106,11 @@ the deadline rule of the specification as exact and keeps every other timing
 8 cycles from its boundary. Each waiting job waits behind a job of N_MAX and
 M_MAX that started on arrival, and its first beat is moved from 2 cycles
 inside its deadline to 2 cycles outside in steps of one cycle. The waiting
-windows are 256, 512 and N_MAX symbols, each with the largest M that still
-lets the job wait for the correlator. A limit one cycle off in either
-direction changes the outcome of one burst of each sweep, which the record
-comparison reports.
+windows are 256, 512 and N_MAX symbols where the build allows them, each with
+the largest M that still lets the job wait for the correlator. A limit one
+cycle off in either direction changes the outcome of one burst of each sweep,
+which the record comparison reports. The m4 build has no such test, because
+none of its waiting jobs can reach the edge while it waits for the correlator.
 
 Coverage
 --------
