@@ -975,14 +975,14 @@ module tb;
                       ));
         continue;
       end
-      if (push_cycle[idx] > lat_first[i] + DELAY_BEATS) begin
+      if (push_cycle[idx] > lat_first[i] + DELAY_BEATS - 1) begin
         tb_pkg::error($sformatf(
                       "bursts.txt line %0d: burst %0d pushed at cycle %0d, first beat at %0d, limit %0d",
                       lat_line[i],
                       idx,
                       push_cycle[idx],
                       lat_first[i],
-                      lat_first[i] + DELAY_BEATS
+                      lat_first[i] + DELAY_BEATS - 1
                       ));
       end
       if (lat_limit[i] >= 0 && push_cycle[idx] > lat_window[i] + lat_limit[i]) begin
