@@ -17,13 +17,14 @@ delay9: depth 13
 smtbmc yices
 
 [script]
-delay4: read_slang -D FORMAL --top bcr_delay_line_check -G DELAY=4 ram_1r1w_formal.sv bcr_delay_line.sv delay_line_check.sv
-delay5: read_slang -D FORMAL --top bcr_delay_line_check -G DELAY=5 ram_1r1w_formal.sv bcr_delay_line.sv delay_line_check.sv
-delay6: read_slang -D FORMAL --top bcr_delay_line_check -G DELAY=6 ram_1r1w_formal.sv bcr_delay_line.sv delay_line_check.sv
-delay9: read_slang -D FORMAL --top bcr_delay_line_check -G DELAY=9 ram_1r1w_formal.sv bcr_delay_line.sv delay_line_check.sv
+delay4: read_slang -D FORMAL --top bcr_delay_line_check -G DELAY=4 ram_1r1w_formal.sv bcr_delay_line.sv delay_line_sva.sv delay_line_check.sv
+delay5: read_slang -D FORMAL --top bcr_delay_line_check -G DELAY=5 ram_1r1w_formal.sv bcr_delay_line.sv delay_line_sva.sv delay_line_check.sv
+delay6: read_slang -D FORMAL --top bcr_delay_line_check -G DELAY=6 ram_1r1w_formal.sv bcr_delay_line.sv delay_line_sva.sv delay_line_check.sv
+delay9: read_slang -D FORMAL --top bcr_delay_line_check -G DELAY=9 ram_1r1w_formal.sv bcr_delay_line.sv delay_line_sva.sv delay_line_check.sv
 prep -top bcr_delay_line_check
 
 [files]
 rtl/bcr_delay_line.sv
 formal/ingress/ram_1r1w_formal.sv
+formal/ingress/delay_line_sva.sv
 formal/ingress/delay_line_check.sv

@@ -23,6 +23,18 @@ module bcr_delay_line_check #(
       .o_data (out_data)
   );
 
+  bcr_delay_line_sva #(
+      .WIDTH(WIDTH),
+      .DELAY(DELAY)
+  ) u_sva (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .i_data (i_data),
+      .o_valid(out_valid),
+      .o_data (out_data)
+  );
+
   // the proof starts in reset
   logic started_r = 1'b0;
 
@@ -35,24 +47,5 @@ module bcr_delay_line_check #(
       assume (!i_rst_n);
     end
   end
-
-  // shadow of the line
-  logic [DELAY-1:0] shadow_valid_r;
-  logic [DELAY-1:0][WIDTH-1:0] shadow_data_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      shadow_valid_r <= '0;
-    end else begin
-      shadow_valid_r <= {shadow_valid_r[DELAY-2:0], i_valid};
-    end
-    shadow_data_r <= {shadow_data_r[DELAY-2:0], i_data};
-  end
-
-  a_valid :
-  assert property (@(posedge i_clk) !started_r || (out_valid == shadow_valid_r[DELAY-1]));
-  a_data :
-  assert property (@(posedge i_clk) !started_r || !out_valid
-                   || (out_data == shadow_data_r[DELAY-1]));
 
 endmodule

@@ -4,3 +4,6 @@ rtl/bcr_ram_1r1w.sv
 rtl/bcr_delay_line.sv
 rtl/bcr_ingress.sv
 dv/unit/ingress/tb_ingress.sv
+formal/ingress/delay_line_sva.sv
+formal/ingress/ingress_sva.sv
+formal/ingress/ingress_bind.sv
