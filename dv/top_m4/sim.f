@@ -3,3 +3,5 @@
 dv/top/tb_pkg.sv
 dv/top/tb_port_checks.sv
 dv/top/tb_top.sv
+formal/latency/latency_sva.sv
+formal/latency/latency_bind.sv
