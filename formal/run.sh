@@ -30,6 +30,9 @@ full_runs=(
   "${ci_runs[@]/lanes8_ci/lanes8}"
   ". formal/nco/nco_continuity.sby lanes16"
   ". formal/nco/nco_continuity.sby bmc8"
+  "formal/latency latency.sby l64"
+  "formal/latency latency.sby l32"
+  "formal/latency latency.sby cover64"
 )
 case $set_name in
   ci) runs=("${ci_runs[@]}") ;;
