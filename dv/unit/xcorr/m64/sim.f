@@ -12,3 +12,5 @@ rtl/bcr_xcorr_mac.sv
 rtl/bcr_pow4.sv
 rtl/bcr_xcorr.sv
 dv/unit/xcorr/tb.sv
+formal/xcorr/csa_sva.sv
+formal/xcorr/csa_bind.sv
