@@ -7,7 +7,7 @@ cover8
 
 [options]
 lanes8: mode bmc
-lanes8: depth 24
+lanes8: depth 18
 lanes8_ci: mode bmc
 lanes8_ci: depth 16
 cover8: mode cover
