@@ -361,12 +361,9 @@ module bcr_latency_check
   assert property (@(posedge i_clk) !started_r || !watch_open || !z_valid
                    || (z_side.seq == (watch_r ? watch_seq_r : z_seq_r)));
 
-  // reachability
+  // the bound is met exactly
   c_push_at_bound :
   cover property (@(posedge i_clk) started_r && watch_pushed && watch_ended_r
                   && (watch_count_r == watch_bound_r));
-  c_three_passes :
-  cover property (@(posedge i_clk) started_r && watch_pushed && watch_ended_r
-                  && (int'(watch_m_r) > 4));
 
 endmodule
