@@ -1,6 +1,6 @@
 # lanes16 and bmc8 are bounded because deeper runs did not finish: the 16-lane
 # induction took 12 minutes, 16 lanes at depth 7 and 8 lanes at depth 10 ran
-# past 5 and 15 minutes.
+# past 4 and 15 minutes.
 [tasks]
 lanes8 prove
 lanes16 bmc
