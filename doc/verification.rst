@@ -585,7 +585,7 @@ M=16) is not proved. There the formula gives 78 cycles from the port, and
 
 When an abc engine finds a failure in these tasks, sby cannot convert its
 trace, and the task ends as ERROR without naming the assertion. The smtbmc
-engines name it but are slow here: against a deliberate bug, yices had not
+engines name it but are slow here. Against a deliberate bug, yices had not
 reached cycle 20 after 8 minutes.
 
 Simulation counterparts
@@ -606,15 +606,15 @@ a checker under ``formal/``. The bind files are listed in the test directory's
      - proof (task, mode, depth)
      - assertion in simulation (module, label)
      - compiled by
-   * - conservation and order through ingress and the delay line: every
-       accepted beat leaves the line DELAY cycles after the port, and nothing
-       else does
+   * - conservation and order through ingress and the delay line, so that
+       every accepted beat leaves the line DELAY cycles after the port and
+       nothing else does
      - ``ingress.sby`` lanes8_ci (bmc, 16) and lanes8 (bmc, 24)
      - bcr_ingress_sva ``a_line_valid``, ``a_line_data``, bound into
        bcr_ingress
      - ``unit/ingress`` and its l16, m4, m64 and n256 builds
-   * - tag alignment: each beat leaves the line with its own sideband
-       (first, last, lanes, source, sequence number, truncation)
+   * - tag alignment, so that each beat leaves the line with its own
+       sideband (first, last, lanes, source, sequence number, truncation)
      - ``ingress.sby`` as above
      - bcr_ingress_sva ``a_line_side``
      - as above
@@ -623,14 +623,14 @@ a checker under ``formal/``. The bind files are listed in the test directory's
      - bcr_ingress_sva ``a_burst_event``, ``a_framing_event``,
        ``a_trunc_event``
      - as above
-   * - delay line: valid and data leave exactly DELAY cycles later
+   * - delay line, whose valid and data leave DELAY cycles after they enter
      - ``delay_line.sby`` delay4, delay5, delay6, delay9 (prove, 8 to 13)
      - bcr_delay_line_sva ``a_valid``, ``a_data``, bound into bcr_delay_line
      - as above
    * - RAM address range of the delay line's memory
      - the delay line and ingress tasks, through ``ram_1r1w_formal.sv``
        (``a_waddr_range``, ``a_raddr_range``)
-     - bcr_ram_1r1w ``a_waddr_range``, ``a_raddr_range``; bcr_ram_1p
+     - bcr_ram_1r1w ``a_waddr_range`` and ``a_raddr_range``, bcr_ram_1p
        ``a_addr_range``
      - every test that builds the wrappers, ``unit/ram`` among them
    * - lag-sum accumulator headroom
@@ -646,7 +646,8 @@ a checker under ``formal/``. The bind files are listed in the test directory's
      - bcr_xcorr_csa_sva ``a_sum_kept``, twelve instances bound into
        bcr_xcorr_mac (``u_csa_a0_sva`` to ``u_csa_c3_sva``)
      - ``unit/xcorr`` and its builds
-   * - NCO continuity: lane 0 of a first beat, beat to beat, lane to lane
+   * - NCO continuity of lane 0 of a first beat, from beat to beat and from
+       lane to lane
      - ``nco_continuity.sby`` lanes8 (prove, 2), lanes16 (bmc, 6), bmc8
        (bmc, 8)
      - bcr_nco_phase ``a_first_lane0``, ``a_beat_continuity``,
@@ -674,24 +675,28 @@ deliberate test bug, never against the product.
      - deliberate test bug, in a copy of ``rtl/``
      - seen failing
    * - latency bound, proof and simulation
-     - ``bcr_solve.sv``: the head waits for a second entry in the done queue
-       (``done_count > 1`` for ``done_count != '0``)
-     - task l64, at cycle 27 with ``a_latency`` as its only assertion;
-       ``top/latency``, ``g_track[0].a_latency`` as the first error in both
-       simulators
+     - in ``bcr_solve.sv`` the head waits for a second entry in the done
+       queue (``done_count > 1`` for ``done_count != '0``)
+     - task l64 at cycle 27, with ``a_latency`` as its only assertion, and
+       ``top/latency`` with ``g_track[0].a_latency`` as the first error in
+       both simulators
    * - delay line, proof and simulation
-     - ``bcr_delay_line.sv``: the write data register loads on
+     - in ``bcr_delay_line.sv`` the write data register loads on
        ``write_valid_r`` instead of ``i_valid``
-     - task delay4, ``u_sva.a_data`` at cycle 6; ``unit/ingress/directed``,
-       ``u_delay_line_sva.a_data`` in both simulators
+     - task delay4 with ``u_sva.a_data`` at cycle 6, and
+       ``unit/ingress/directed`` with ``u_delay_line_sva.a_data`` in both
+       simulators
    * - ingress checker, simulation
-     - ``bcr_ingress.sv``: ``o_ev_truncated`` without ``hold_valid_r``
-     - ``unit/ingress/directed`` and ``random_1``, ``u_ingress_sva.a_trunc_event``
-       in both simulators, the only assertion to fail
+     - in ``bcr_ingress.sv`` ``o_ev_truncated`` is formed without
+       ``hold_valid_r``
+     - ``unit/ingress/directed`` and ``random_1`` with
+       ``u_ingress_sva.a_trunc_event`` in both simulators, the only assertion
+       to fail
    * - carry-save checker, simulation
-     - ``bcr_xcorr_csa.sv``: the carry row gets a 1 in its lowest bit
-     - ``unit/xcorr/basic``, ``u_csa_a0_sva.a_sum_kept`` (``u_csa_c3_sva`` first in Verilator) in both simulators; the csa
-       task fails as well
+     - in ``bcr_xcorr_csa.sv`` the carry row gets a 1 in its lowest bit
+     - ``unit/xcorr/basic`` with ``a_sum_kept`` of ``u_csa_a0_sva`` first in
+       the team simulator and of ``u_csa_c3_sva`` first in Verilator, and the
+       csa task
 
 Mutants
 -------
