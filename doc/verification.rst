@@ -686,10 +686,11 @@ deliberate test bug, never against the product.
      - task delay4 with ``u_sva.a_data`` at cycle 6, and
        ``unit/ingress/directed`` with ``u_delay_line_sva.a_data`` in both
        simulators
-   * - ingress checker, simulation
+   * - ingress checker, proof and simulation
      - in ``bcr_ingress.sv`` ``o_ev_truncated`` is formed without
        ``hold_valid_r``
-     - ``unit/ingress/directed`` and ``random_1`` with
+     - task lanes8_ci with ``u_sva.a_trunc_event`` at cycle 2, and
+       ``unit/ingress/directed`` and ``random_1`` with
        ``u_ingress_sva.a_trunc_event`` in both simulators, the only assertion
        to fail
    * - carry-save checker, simulation
