@@ -414,8 +414,9 @@ cycle 16 after 16 minutes, so it was cut to 18.
 ``make formal-full`` runs the CI set with the ingress proof at 18 cycles in
 place of 16, and adds five tasks. The table lists the longer ingress run and
 the five. They were measured by ``make formal-full`` with eight tasks at a time
-on the eight-core machine, while other jobs kept it loaded (load average near
-30). All 18 tasks passed, in 16 minutes in all.
+on the shared eight-core machine (load average between 11 and 16). All 18 tasks
+passed, in 10 minutes in all. An earlier run under a load average near 30 took
+16 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -434,42 +435,42 @@ on the eight-core machine, while other jobs kept it loaded (load average near
      - 18
      - abc bmc3
      - PASS
-     - 955
+     - 555
    * - ``formal/nco/nco_continuity.sby``
      - lanes16
      - bmc
      - 6
      - smtbmc bitwuzla
      - PASS
-     - 380
+     - 87
    * - ``formal/nco/nco_continuity.sby``
      - bmc8
      - bmc
      - 8
      - smtbmc bitwuzla
      - PASS
-     - 436
+     - 107
    * - ``formal/latency/latency.sby``
      - l64
      - bmc
      - 36
      - abc bmc3
      - PASS
-     - 578
+     - 229
    * - ``formal/latency/latency.sby``
      - l32
      - bmc
      - 37
      - abc bmc3
      - PASS
-     - 580
+     - 198
    * - ``formal/latency/latency.sby``
      - cover64
      - cover
      - 28
      - smtbmc yices
      - PASS
-     - 904
+     - 591
 
 The 16-lane continuity induction was run once outside the target and passed
 after 12 minutes, which is too long for the set, so lanes16 is a bounded run of
