@@ -493,10 +493,13 @@ z beat, that is a burst that finds the estimator idle. With B window beats
 
    L = ceil(M/2) * max(B, SOLVE_PASS_MIN) - B + BACK_CYCLES
 
-in cycles, with SOLVE_PASS_MIN (6) and BACK_CYCLES (18) from bcr_pkg. The last
-beat reaches bcr_xcorr FRONT_CYCLES (4) cycles after the input port, so the
-bound from the port is L + 4. At N=512, M=16 and 64 lanes that is
-8 x 8 - 8 + 18 + 4 = 78 cycles, against the 80 beats of the requirement, and
+in cycles, with SOLVE_PASS_MIN (6) and BACK_CYCLES (18) from bcr_pkg. Counted
+from the window's first z beat, the same bound is ceil(M/2) passes of
+max(B, SOLVE_PASS_MIN) cycles plus BACK_CYCLES - 1. The last beat reaches
+bcr_xcorr FRONT_CYCLES (4) cycles after the input port, so the bound from the
+port is L + 4. These 4 cycles (the ingress register and bcr_pow4) are a fixed
+pipeline outside the proof. At N=512, M=16 and 64 lanes the bound from the port
+is 8 x 8 - 8 + 18 + 4 = 78 cycles, against the 80 beats of the requirement, and
 ``top/latency`` measures 78 for every burst of the test.
 
 The harness (``latency_check.sv``) holds bcr_xcorr and bcr_solve of a small
