@@ -25,5 +25,6 @@ SYNTH_MACRO_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,\
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # Synthesis aims this far (ps) inside the clock, because its netlist is timed
-# with wires by fan-out and without the sizing that layout adds.
-SYNTH_MARGIN := 200
+# with wires by fan-out and without the sizing that layout adds. At 200 ps the
+# derotation and fourth-power paths missed the netlist timing by up to 42 ps.
+SYNTH_MARGIN := 320
