@@ -6,5 +6,6 @@ rtl/bcr_pkg.sv
 -f dv/models/models.f
 dv/top/tb_pkg.sv
 dv/top/tb_port_checks.sv
+dv/top/tb_cover.sv
 dv/gate/tb_gate_dut.sv
 dv/top/tb_top.sv
