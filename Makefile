@@ -5,7 +5,7 @@ SIM ?= both
 TESTS ?=
 UNIT ?=
 
-.PHONY: all ci lint lint-unit test elab clean mutants synth coverage formal formal-full
+.PHONY: all ci lint lint-unit test elab clean mutants synth coverage formal formal-full pnr
 
 all: ci
 

@@ -171,6 +171,64 @@ because the pass pipeline carries everything the job still needs. A waiting
 job in bcr_xcorr is dropped as soon as starting it would miss its deadline,
 so its slot frees early.
 
+Unit boundary timing
+--------------------
+
+Every unit is laid out on its own, so each unit port has a timing budget.
+Times are measured from the clock edge at the registers, because all units
+hang on one balanced clock tree. Nearly every unit output comes from a
+register, at most through a few gates, so the receiving unit gets most of the
+period.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - maximum (ps)
+     - minimum (ps)
+   * - unit output, valid after the edge
+     - 417
+     - 30
+   * - unit input, arrival after the edge
+     - 417
+     - 30
+   * - output on a path through the unit, valid after the edge
+     - 834
+     - 30
+   * - input on a path through the unit, arrival after the edge
+     - 834
+     - 30
+
+A path through a unit has no register between its input and output port,
+which leaves no time inside the unit under the plain budget. These ports get
+the later figure, which gives the crossing unit 417 ps and the receiving unit
+what is left of the period.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - output
+     - from inputs
+     - receiving unit
+   * - bcr_nco
+     - ``o_res_pop``
+     - ``i_valid``, ``i_res_valid``
+     - bcr_solve (``i_res_pop``)
+   * - bcr_solve
+     - ``o_ctx_free``
+     - ``i_job_valid``
+     - bcr_xcorr (``i_ctx_free``)
+   * - bcr_regs
+     - ``o_tbl_req``, ``o_tbl``, ``o_tbl_clear``
+     - APB inputs
+     - bcr_solve (``i_tbl_req``, ``i_tbl``, ``i_tbl_clear``)
+
+Ports that are also ports of the block (the AXI4-Stream ports in bcr_ingress
+and bcr_egress, the APB port and ``o_irq`` in bcr_regs, and ``i_rst_n``
+everywhere) keep the port timing of the interface specification and are
+timed from the clock edge at ``i_clk``.
+
 Memories
 --------
 

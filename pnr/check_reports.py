@@ -1,0 +1,121 @@
+#!/usr/bin/env python3
+"""Read the layout reports of one unit, print its figures and judge them."""
+
+import argparse
+import pathlib
+import re
+import sys
+
+CORNERS = ("WC", "BC")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return path.read_text()
+
+
+def number(pattern, text, source):
+    match = re.search(pattern, text, re.MULTILINE)
+    if match is None:
+        raise ReportError(f"{source}: no line matches {pattern!r}")
+    try:
+        return float(match.group(1))
+    except ValueError:
+        raise ReportError(f"{source}: cannot read {match.group(1)!r}") from None
+
+
+def corner_figures(path):
+    text = read(path)
+    known = re.compile(
+        r"^(corner (WC|BC) (setup|hold) \S+|unrouted \S+|cells \S+|macros \S+|area \S+)$")
+    lines = text.split("\nworst path ", 1)[0].splitlines()
+    for line in lines:
+        if line.strip() and not known.match(line):
+            raise ReportError(f"{path}: cannot parse line {line!r}")
+    figures = {}
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            figures[f"{check}_{corner}"] = number(
+                rf"^corner {corner} {check} (\S+)$", text, path)
+    for name in ("unrouted", "cells", "macros", "area"):
+        figures[name] = number(rf"^{name} (\S+)$", text, path)
+    for corner in CORNERS:
+        for delay in ("max", "min"):
+            if f"\nworst path {corner} {delay}\n" not in text:
+                raise ReportError(f"{path}: no section for the {delay} path at {corner}")
+    return figures
+
+
+def worst_path(path, corner, delay):
+    text = read(path)
+    section = text.split(f"\nworst path {corner} {delay}\n", 1)[1].split("\nworst path ", 1)[0]
+    start = re.search(r"^Startpoint: (\S+)", section, re.MULTILINE)
+    end = re.search(r"^Endpoint: (\S+)", section, re.MULTILINE)
+    if start is None or end is None:
+        raise ReportError(f"{path}: no path in the {delay} section at {corner}")
+    return start.group(1), end.group(1)
+
+
+def drc_count(route_log):
+    text = read(route_log)
+    counts = re.findall(r"Number of violations = (\d+)", text)
+    if not counts:
+        raise ReportError(f"{route_log}: no violation count")
+    return int(counts[-1])
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("unit")
+    parser.add_argument("folder", type=pathlib.Path, help="the unit's build folder")
+    parser.add_argument("--header", action="store_true")
+    args = parser.parse_args()
+
+    flow = args.folder / "flow"
+    reports = flow / "reports" / "asap7" / args.unit / "base"
+    logs = flow / "logs" / "asap7" / args.unit / "base"
+    corners = reports / "6_corners.rpt"
+
+    failures = []
+    try:
+        figures = corner_figures(corners)
+        drc = drc_count(logs / "5_2_route.log")
+        seconds = number(r"^(\d+)$", read(args.folder / "seconds"), args.folder / "seconds")
+        equivalence = read(args.folder / "eq" / "exit_code").strip()
+    except ReportError as error:
+        print(f"{args.unit}: FAIL: {error}")
+        return 1
+
+    if figures["unrouted"] != 0:
+        failures.append(f"{figures['unrouted']:.0f} unrouted nets")
+    if drc != 0:
+        failures.append(f"{drc} router DRC violations")
+    for corner in CORNERS:
+        for check, delay in (("setup", "max"), ("hold", "min")):
+            slack = figures[f"{check}_{corner}"]
+            if slack < 0:
+                start, end = worst_path(corners, corner, delay)
+                failures.append(f"{check} at {corner}: {start} -> {end}, slack {slack:.1f} ps")
+    if equivalence != "0":
+        failures.append(f"equivalence check exit {equivalence}")
+
+    if args.header:
+        print("unit         cells  macros      area  setup WC  hold WC  setup BC  hold BC"
+              "  DRC  unrouted  minutes  equivalence")
+    print(f"{args.unit:<12} {figures['cells']:>6.0f} {figures['macros']:>7.0f}"
+          f" {figures['area']:>9.1f} {figures['setup_WC']:>9.1f} {figures['hold_WC']:>8.1f}"
+          f" {figures['setup_BC']:>9.1f} {figures['hold_BC']:>8.1f} {drc:>4d}"
+          f" {figures['unrouted']:>9.0f} {seconds / 60:>8.1f}"
+          f"  {'equal' if equivalence == '0' else 'exit ' + equivalence}")
+    for failure in failures:
+        print(f"{args.unit}: FAIL: {failure}")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

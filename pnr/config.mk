@@ -1,0 +1,32 @@
+# layout of one unit, chosen by UNIT, from its synthesized netlist
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+
+export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
+export SDC_FILE = $(UNIT_SDC)
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+
+# RAM macros, which have Liberty files for one corner only
+MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 fakeram7_256x32
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# floorplan
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# The units pass whole beats between them, so pins take every track.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+export POST_FINAL_REPORT_TCL = $(UNIT_REPORT_TCL)
