@@ -83,3 +83,6 @@ synth:
 	SYNTH_CELL_LIBS='$(SYNTH_CELL_LIBS)' SYNTH_MACRO_LIBS='$(SYNTH_MACRO_LIBS)' \
 	SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_THREADS='$(SYNTH_THREADS)' SYNTH_MARGIN='$(SYNTH_MARGIN)' \
 	gatesyn tools/synth.tcl 2> $(SYNTH_OUT)/synth.log || { tail -n 20 $(SYNTH_OUT)/synth.log; exit 1; }
+
+# unit by unit layout
+include tools/pnr.mk
