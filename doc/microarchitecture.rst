@@ -202,7 +202,9 @@ period.
 A path through a unit has no register between its input and output port,
 which leaves no time inside the unit under the plain budget. These ports get
 the later figure, which gives the crossing unit 417 ps and the receiving unit
-what is left of the period.
+what is left of the period. Note that ``i_ctx_free`` of bcr_xcorr reaches its
+read outputs, so two such crossings follow each other there and no split of
+the period between three units is given. That path must be registered.
 
 .. list-table::
    :header-rows: 1
@@ -219,6 +221,10 @@ what is left of the period.
      - ``o_ctx_free``
      - ``i_job_valid``
      - bcr_xcorr (``i_ctx_free``)
+   * - bcr_xcorr
+     - ``o_rd_en``, ``o_rd_slot``, ``o_rd_beat``
+     - ``i_z_side``, ``i_ctx_free``
+     - bcr_pow4 (``i_rd_en``, ``i_rd_slot``, ``i_rd_beat``)
    * - bcr_regs
      - ``o_tbl_req``, ``o_tbl``, ``o_tbl_clear``
      - APB inputs

@@ -4,10 +4,10 @@ set clock_period 2083
 
 create_clock -name core_clk -period $clock_period [get_ports i_clk]
 
-# The unit's neighbours share the block's balanced clock tree, so the ports
-# between units are timed against a virtual clock that the router aligns with
-# this unit's own tree. The block's ports keep the clock at i_clk.
-create_clock -name unit_clk -period $clock_period
+# The unit's neighbours hang on the same balanced clock tree, so the ports
+# between units are timed from the clock at one of the unit's own registers.
+# The block's ports keep the clock at i_clk.
+set unit_reference [lindex [all_registers -edge_triggered -clock_pins] 0]
 
 # block ports, from the interface specification (Port timing)
 set port_in_max 417
@@ -23,7 +23,10 @@ set unit_out_min -30
 set through_max 834
 
 # ports on a path that crosses a unit without a register
-set through_patterns {o_ctx_free i_ctx_free o_res_pop i_res_pop o_tbl_req i_tbl_req o_tbl[*] i_tbl[*] o_tbl_clear i_tbl_clear}
+set through_patterns {
+    o_ctx_free i_ctx_free o_res_pop i_res_pop o_rd_en i_rd_en o_rd_slot* i_rd_slot* o_rd_beat* i_rd_beat*
+    o_tbl_req i_tbl_req o_tbl[*] i_tbl[*] o_tbl_clear i_tbl_clear
+}
 
 # ports of the block itself, where the unit has them
 set block_patterns {i_rst_n i_s_* i_m_tready o_m_* i_p* o_p* o_irq}
@@ -46,11 +49,11 @@ foreach port [all_inputs -no_clocks] {
         set_input_delay -max $port_in_max -clock core_clk $port
         set_input_delay -min $port_in_min -clock core_clk $port
     } elseif {[get_name $port] in $through_ports} {
-        set_input_delay -max $through_max -clock unit_clk $port
-        set_input_delay -min $unit_in_min -clock unit_clk $port
+        set_input_delay -max $through_max -clock core_clk -reference_pin $unit_reference $port
+        set_input_delay -min $unit_in_min -clock core_clk -reference_pin $unit_reference $port
     } else {
-        set_input_delay -max $unit_in_max -clock unit_clk $port
-        set_input_delay -min $unit_in_min -clock unit_clk $port
+        set_input_delay -max $unit_in_max -clock core_clk -reference_pin $unit_reference $port
+        set_input_delay -min $unit_in_min -clock core_clk -reference_pin $unit_reference $port
     }
 }
 foreach port [all_outputs] {
@@ -58,11 +61,11 @@ foreach port [all_outputs] {
         set_output_delay -max $port_out_max -clock core_clk $port
         set_output_delay -min $port_out_min -clock core_clk $port
     } elseif {[get_name $port] in $through_ports} {
-        set_output_delay -max [expr {$clock_period - $through_max}] -clock unit_clk $port
-        set_output_delay -min $unit_out_min -clock unit_clk $port
+        set_output_delay -max [expr {$clock_period - $through_max}] -clock core_clk -reference_pin $unit_reference $port
+        set_output_delay -min $unit_out_min -clock core_clk -reference_pin $unit_reference $port
     } else {
-        set_output_delay -max $unit_out_max -clock unit_clk $port
-        set_output_delay -min $unit_out_min -clock unit_clk $port
+        set_output_delay -max $unit_out_max -clock core_clk -reference_pin $unit_reference $port
+        set_output_delay -min $unit_out_min -clock core_clk -reference_pin $unit_reference $port
     }
 }
 
