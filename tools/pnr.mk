@@ -1,12 +1,12 @@
 # unit by unit layout, settings in pnr/config.mk and pnr/bcr_unit.sdc
 
-PNR_UNITS := bcr_regs bcr_sync bcr_egress bcr_ingress bcr_solve bcr_nco bcr_pow4 bcr_cpe bcr_xcorr
 PNR_CORES ?= 4
 PNR_EQ_WALL ?= 3600
-BUILD ?= prod
+BUILD ?=
+PNR_BUILD = $(or $(BUILD),$(if $(filter $(UNIT),$(PNR_L16_UNITS)),l16),prod)
 
-PNR_FILES = $(FILES_$(BUILD))
-PNR_DIR = $(CURDIR)/build/pnr/$(BUILD)/$(UNIT)
+PNR_FILES = $(FILES_$(PNR_BUILD))
+PNR_DIR = $(CURDIR)/build/pnr/$(PNR_BUILD)/$(UNIT)
 PNR_SYNTH = $(PNR_DIR)/synth
 PNR_FLOW = $(PNR_DIR)/flow
 PNR_EQ = $(PNR_DIR)/eq
@@ -17,7 +17,7 @@ PNR_LOGS = $(PNR_FLOW)/logs/asap7/$(UNIT)/base
 PNR_FLOW_VARS = DESIGN_CONFIG=$(CURDIR)/pnr/config.mk UNIT=$(UNIT) \
 	WORK_HOME=$(PNR_FLOW) NUM_CORES=$(PNR_CORES) \
 	UNIT_NETLIST=$(PNR_SYNTH)/$(UNIT).v UNIT_SDC=$(CURDIR)/pnr/bcr_unit.sdc \
-	UNIT_REPORT_TCL=$(CURDIR)/pnr/corner_report.tcl PRE_CTS_TCL=$(CURDIR)/tools/pnr_clock.tcl \
+	UNIT_REPORT_TCL=$(CURDIR)/pnr/corner_report.tcl \
 	OPENROAD_EXE=$$(command -v laypnr)
 
 .PHONY: pnr pnr-unit pnr-synth pnr-layout pnr-check pnr-eq
@@ -26,14 +26,15 @@ PNR_FLOW_VARS = DESIGN_CONFIG=$(CURDIR)/pnr/config.mk UNIT=$(UNIT) \
 pnr:
 ifeq ($(UNIT),)
 	@status=0; for unit in $(PNR_UNITS); do \
-		$(MAKE) --no-print-directory pnr-unit UNIT=$$unit BUILD=$(BUILD) || status=1; \
+		$(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; \
 	done; exit $$status
 else
-	@$(MAKE) --no-print-directory pnr-unit UNIT=$(UNIT) BUILD=$(BUILD)
+	@$(MAKE) --no-print-directory pnr-unit UNIT=$(UNIT)
 endif
 
 pnr-unit:
-	@test -n "$(UNIT)" || { echo "usage: make pnr UNIT=bcr_name [BUILD=prod]"; exit 2; }
+	@test -n "$(UNIT)" || { echo "usage: make pnr [UNIT=bcr_name] [BUILD=prod|l16]"; exit 2; }
+	@test -n "$(PNR_FILES)" || { echo "pnr: no file list for build $(PNR_BUILD)"; exit 2; }
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 2; }
 	@mkdir -p $(PNR_DIR)
 	@start=$$(date +%s); status=0; \
