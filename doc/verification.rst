@@ -23,16 +23,16 @@ CI targets
      - any warning
    * - ``make test``
      - every test of every ``tests.txt`` under ``dv/``, in both simulators,
-       with the Verilator builds carrying line and branch coverage
+       with the Verilator builds carrying line, branch and user coverage
      - a test fails that is not a listed known issue
    * - ``make elab``
      - the elaboration check of the production build
      - any error
    * - ``make coverage``
      - merges the coverage data that ``make test`` left and reports it for
-       ``rtl/*.sv``
-     - lines or branches under 90%, or a waiver that is malformed, unused or
-       hit
+       ``rtl/*.sv`` and for the cover points of the top-level testbench
+     - lines or branches under 90%, a cover point neither hit nor waived, or
+       a waiver that is malformed, unused or hit
    * - ``make formal``
      - the CI set of proofs, eight at a time
      - any result other than PASS, including a time-out (1800 s a task)
@@ -47,14 +47,15 @@ Coverage
 
 The Verilator test binaries are built with ``--coverage-line``, which places a
 counter on every procedural block and on every arm of an ``if`` and a
-``case``. Each test writes ``coverage.dat`` into its own build folder.
+``case``, and with ``--coverage-user``, which counts the bins of the testbench
+covergroups. Each test writes ``coverage.dat`` into its own build folder.
 ``make coverage`` merges every ``coverage.dat`` under
-``build/tests/verilator`` and counts only sources under ``rtl/``, so the
-testbenches and the macro models are left out. A point is counted once for its
-place in the source, summed over every instance and parameter set. A line is
-covered when a block that spans it was entered, and a branch when its arm was
-taken. The report lists each file, the total, the sources under ``rtl/`` that
-hold no point, and every uncovered line and arm in
+``build/tests/verilator``. For lines and branches it counts only sources under
+``rtl/``, so the testbenches and the macro models are left out. A point is
+counted once for its place in the source, summed over every instance and
+parameter set. A line is covered when a block that spans it was entered, and a
+branch when its arm was taken. The report lists each file, the total, the
+sources under ``rtl/`` that hold no point, and every uncovered line and arm in
 ``build/coverage/uncovered.txt``.
 
 Note that ``make coverage`` reads whatever ``make test`` left in
@@ -62,8 +63,7 @@ Note that ``make coverage`` reads whatever ``make test`` left in
 versions. CI starts from an empty ``build/tests``.
 
 Continuous assignments carry no point in Verilator 5.052, so they are outside
-both figures. Expression, toggle and FSM coverage are not measured, and the
-cover points of the test plan are not yet collected by this target.
+both figures. Expression, toggle and FSM coverage are not measured.
 
 Exclusions are listed in ``lint/coverage_waivers.txt``, one a line, with the
 file (or a pattern), the lines and the reason. ``make coverage`` fails on an
@@ -82,10 +82,10 @@ entry without a reason and on an entry that matches no point.
        counts it, although the assertions that use the property are checked in
        both simulators. The target fails if one of these points is ever hit.
 
-The figures below were measured by ``make coverage`` after a full
-``make test`` of all 200 tests in Verilator. The target is 90% of lines and of
-branches, and both totals meet it. Without the property waiver the line total
-is 84.9% (1884 of 2219), while the branch total is unchanged.
+The figures below were measured by ``make coverage`` after a run of all 204
+tests in Verilator with coverage. The target is 90% of lines and of branches,
+and both totals meet it. Without the property waiver the line total is 84.6%
+(1857 of 2194), while the branch total is unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -106,11 +106,6 @@ is 84.9% (1884 of 2219), while the branch total is unchanged.
      - 98.5
      - 17/18
      - 94.4
-   * - ``rtl/bcr_cpe_cordic.sv``
-     - 27/27
-     - 100.0
-     - 4/4
-     - 100.0
    * - ``rtl/bcr_cpe_delay.sv``
      - 13/13
      - 100.0
@@ -252,9 +247,9 @@ is 84.9% (1884 of 2219), while the branch total is unchanged.
      - 18/18
      - 100.0
    * - **total**
-     - 1884/1910
+     - 1857/1883
      - 98.6
-     - 582/592
+     - 578/588
      - 98.3
 
 The packages (``bcr_pkg.sv``, ``bcr_sincos_pkg.sv``, ``bcr_solve_pkg.sv`` and
@@ -269,7 +264,7 @@ The packages (``bcr_pkg.sv``, ``bcr_sincos_pkg.sv``, ``bcr_solve_pkg.sv`` and
    * - ``bcr_cpe_pow4.sv`` 21-35, ``bcr_pow4.sv`` 57-71,
        ``bcr_nco_rot.sv`` 17-21
      - the saturating arms of the rounding and saturation functions
-   * - ``bcr_cpe.sv`` 58-59, ``bcr_nco.sv`` 35-36
+   * - ``bcr_cpe.sv`` 62-63, ``bcr_nco.sv`` 35-36
      - the full-beat arm of ``lane_count`` (not the last beat, or a lane count
        of 0 or above LANES)
    * - ``bcr_nco_phase.sv`` 30-37
@@ -282,6 +277,81 @@ The packages (``bcr_pkg.sv``, ``bcr_sincos_pkg.sv``, ``bcr_solve_pkg.sv`` and
 Why each place is not reached has not been examined yet. Note that
 ``times_small`` is called only with the loop index as its factor, so its arms
 may have been folded away by Verilator rather than left unexercised.
+
+Cover points
+^^^^^^^^^^^^
+
+The cover points of the test plan are covergroups in ``dv/top/tb_cover.sv``,
+a module that every top-level build binds to ``bcr_top``. It watches the ports
+only. Per-burst facts come from its own tracking of the input framing and from
+the output record, and the settings of a burst come from the APB writes it
+has seen, with the capture rules of the interface specification (section
+Configuration during traffic). A burst whose setting the specification leaves
+open is left out of the setting bins. Each bin is sampled when its event is
+seen, so its count is the number of events.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 50 34
+
+   * - covergroup
+     - bins
+     - sampled
+   * - ``cg_framing``
+     - beat with no open burst, start fewer than 3 cycles after an accepted
+       start, beat of a discarded burst, truncation by a start, by an early
+       start and by an idle cycle
+     - on each framing event at the input port
+   * - ``cg_record``
+     - each fallback reason, reliable estimate written to the table, stored
+       value applied, nothing stored, an estimate applied by a later fallback
+       of its source, rotations 0 to 3 and sync absent on X
+       and on Y, a non-zero slip count, last-beat lanes of 1, 2 to LANES-2,
+       LANES-1 and LANES, truncated and overrun records, a burst shorter
+       than its N, N of 256 and 1,024 and M of 1, odd and M_MAX on an
+       estimated burst, L of 4 and 16
+     - on each ``tlast`` beat accepted at the output
+   * - ``cg_stall``
+     - stalls of 1, 15 to 17 and 32 cycles
+     - when a stall ends
+   * - ``cg_buffer``
+     - buffer full, a burst that lost beats, a lost burst
+     - when seen at the output
+   * - ``cg_apb``
+     - source table access with a wait state, PSLVERR on a write and on a
+       read
+     - at the end of each access
+   * - ``cg_irq``
+     - each STATUS bit, read as set while enabled and with ``o_irq`` high
+     - on each STATUS read
+   * - ``cg_reset``
+     - reset with a burst open at the input, reset with output still due,
+       input beat and APB access in the first cycle after reset
+     - at reset and in the first cycle after it
+
+A stall is a run of cycles with ``o_m_tvalid`` high and ``i_m_tready`` low.
+The full buffer is inferred from the ports, because no internal signal is
+named for it. A beat accepted at the input reaches the output buffer between
+DELAY_BEATS cycles and the first-beat latency bound later
+(``DELAY_BEATS + SYNC_WAIT + 48``), and it holds its entry until it leaves.
+The bin is hit when, while ``i_m_tready`` stays low, the beat that waited as it
+fell and the input beats certain to have reached the buffer since then number
+BUF_DEPTH or more. Some of them may have been dropped, which also means that
+the buffer was full.
+A wait on the source table is an access to an address from 0x400 to 0x7FC
+that sees ``o_pready`` low out of reset, because every other access completes
+without a wait state.
+
+``make coverage`` prints the hit count of every bin, summed over every
+Verilator test of every build, and writes the same table to
+``build/coverage/cover_points.txt``. It fails when a bin is neither hit nor
+waived, and when the coverage data holds no cover point at all, which means
+that the top-level tests were not run in Verilator with coverage. A bin that no
+stimulus can reach is waived in ``lint/cover_point_waivers.txt``, one a line,
+with the bin's full name (``cg_irq.source.seq_err``) and the reason. An entry
+without a reason, an entry that matches no bin and a waived bin that is hit
+fail the target. The team simulator runs the same covergroups, but their
+counts are not collected from it.
 
 Formal proofs
 -------------
