@@ -21,7 +21,13 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan
+# The delay line, window store and CPE delay are walls of macros with whole
+# beats on their pins, so those units get more room to route around them.
+ifneq ($(filter $(UNIT),bcr_ingress bcr_pow4 bcr_cpe),)
+export CORE_UTILIZATION ?= 25
+else
 export CORE_UTILIZATION ?= 40
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
