@@ -32,7 +32,11 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
-# The units pass whole beats between them, so pins take every track.
+# The units pass whole beats between them, so pins take every track. The die
+# of bcr_ingress has room for its pins at the usual spacing, and pins on every
+# track there left spacing faults at the die edge.
+ifneq ($(UNIT),bcr_ingress)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
 
 export POST_FINAL_REPORT_TCL = $(UNIT_REPORT_TCL)
