@@ -18,6 +18,11 @@ export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(ma
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
+# The 82 register-file macros of the delay line left too few tracks for their
+# pins in 4 um channels, so they are spaced wider.
+ifeq ($(UNIT),bcr_ingress)
+export MACRO_PLACE_HALO = 6 6
+endif
 export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan
