@@ -6,9 +6,9 @@ TESTS ?=
 TEST_BUILD ?= build/tests
 UNIT ?=
 
-# layout, unit by unit, with the largest units from the 16-lane build
+# layout, unit by unit, from the 16-lane build where a unit is listed here
 PNR_UNITS := bcr_regs bcr_sync bcr_egress bcr_ingress bcr_solve bcr_nco bcr_pow4 bcr_cpe bcr_xcorr
-PNR_L16_UNITS := bcr_pow4 bcr_xcorr bcr_cpe
+PNR_L16_UNITS :=
 
 .PHONY: all ci lint lint-unit test elab clean mutants synth coverage formal formal-full pnr
 
