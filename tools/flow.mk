@@ -123,3 +123,6 @@ gate-sim:
 	echo "gate: simulation took $$(( $$(date +%s) - start )) s, log $(GATE_RUN)/test.log"; \
 	grep -E '^(PASS|FAIL|ERROR) ' $(GATE_RUN)/test.log | head -n 20; \
 	test $$status -eq 0 && grep -q '^PASS gate_$(GATE_TEST) ' $(GATE_RUN)/test.log
+
+# unit by unit layout
+include tools/pnr.mk

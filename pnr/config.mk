@@ -1,0 +1,47 @@
+# layout of one unit, chosen by UNIT, from its synthesized netlist
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+
+export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
+export SDC_FILE = $(UNIT_SDC)
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+
+# RAM macros, which have Liberty files for one corner only
+MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 fakeram7_256x32
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+# The 82 register-file macros of the delay line left too few tracks for their
+# pins in 4 um channels, so they are spaced wider.
+ifeq ($(UNIT),bcr_ingress)
+export MACRO_PLACE_HALO = 6 6
+endif
+export GDS_ALLOW_EMPTY = fake.*
+
+# floorplan
+# The delay line, window store and CPE delay are walls of macros with whole
+# beats on their pins, so those units get more room to route around them.
+ifneq ($(filter $(UNIT),bcr_ingress bcr_pow4 bcr_cpe),)
+export CORE_UTILIZATION ?= 25
+else
+export CORE_UTILIZATION ?= 40
+endif
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# The units pass whole beats between them, so pins take every track. The die
+# of bcr_ingress has room for its pins at the usual spacing, and pins on every
+# track there left spacing faults at the die edge.
+ifneq ($(UNIT),bcr_ingress)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
+export POST_FINAL_REPORT_TCL = $(UNIT_REPORT_TCL)
