@@ -23,7 +23,7 @@ JOINED = ("bcr_ingress", "bcr_pow4", "bcr_xcorr", "bcr_solve", "bcr_nco", "bcr_c
 def mutate(row, args):
     copy = BUILD / row["id"]
     shutil.rmtree(copy, ignore_errors=True)
-    for folder in ("rtl", "dv", "tools"):
+    for folder in ("rtl", "dv", "formal", "tools"):
         shutil.copytree(ROOT / folder, copy / folder)
 
     # the line may have moved since the draw, so the match nearest its recorded place is taken
