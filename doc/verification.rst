@@ -887,41 +887,19 @@ compared as in the RTL run.
 has two states, so there the X checks cannot fail, and only the run in the
 team simulator shows an unknown output.
 
-The figures below were measured by ``make gate`` and by ``make gate-sim``
-with ``GATE_ARGS=+max_errors=100000``, so that the run went on to its end, on
-a shared machine. The 16-lane build was run with the settings of the note in
-``dv/gate/gate.mk``, on the RTL as it was before the final dot product of
-bcr_solve took 12-bit chunks, and its synthesis ran while the machine was
-more heavily loaded.
+The production netlist was measured by ``make gate`` on a shared machine.
+Synthesis took 225 s and the simulation of ``smoke`` 16 s. The run passed:
+every beat, APB response and port check matched, and every control output
+was known in every cycle after the end of reset. The netlist has 1,528,094
+cells.
 
-.. list-table::
-   :header-rows: 1
-
-   * - build
-     - cells
-     - synthesis (s)
-     - simulation of ``smoke`` (s)
-     - result
-   * - production
-     - 1,440,271
-     - 506
-     - 27
-     - no mismatch in beats, APB responses or port checks; X checks fail in
-       cycles 4 to 234
-   * - 16-lane
-     - 421,190
-     - 948
-     - 14
-     - no mismatch in beats, APB responses or port checks; X checks fail in
-       cycles 4 to 621
-
-The X checks fail on o_m_tlast and the o_m_tuser flags, which are x from the
-end of reset until the first output beat, as in the RTL, because bcr_egress
-loads them without a reset. ``make gate`` therefore fails, and
-``top_l16/smoke_x_checks`` is a listed known issue. Copies of both netlists
-whose bcr_egress instance was tied out of reset failed the X check with
-o_m_tvalid unknown from cycle 4 on, which the netlists as synthesized never
-show.
+Before bcr_egress reset its ``tlast`` and ``tuser`` registers, the same run
+failed its X checks on o_m_tlast and the o_m_tuser flags, which were x from
+the end of reset until the first output beat. Copies of the netlist whose
+bcr_egress instance was tied out of reset failed the X check with o_m_tvalid
+unknown from cycle 4 on, so the check can fail. The 16-lane build was last
+run before these changes (421,190 cells, 14 s for ``smoke``) and is not
+measured here.
 
 CI time
 -------
