@@ -895,7 +895,7 @@ cells.
 
 Before bcr_egress reset its ``tlast`` and ``tuser`` registers, the same run
 failed its X checks on o_m_tlast and the o_m_tuser flags, which were x from
-the end of reset until the first output beat. Copies of the netlist whose
+the end of reset until the first output beat. Copies of those netlists whose
 bcr_egress instance was tied out of reset failed the X check with o_m_tvalid
 unknown from cycle 4 on, so the check can fail. The 16-lane build was last
 run before these changes (421,190 cells, 14 s for ``smoke``) and is not
