@@ -904,24 +904,13 @@ measured here.
 CI time
 -------
 
-A full ``make -k ci``, started with ``build/tests``, ``build/formal`` and
-``build/mutants`` empty and the compiler cache kept, passed in 846 s (14 min)
-on the eight-core build machine, while a synthesis run shared the machine. The
-CI limit is 120 minutes and the aim is 30 minutes.
-
-.. list-table::
-   :header-rows: 1
-
-   * - step
-     - minutes
-   * - ``lint`` and ``test`` (400 runs, Verilator built with coverage)
-     - 11.7
-   * - ``elab`` and ``coverage``
-     - 0.1
-   * - ``formal``
-     - 2.0
-   * - ``mutants``
-     - 0.3
+``.ci/run`` on a clean clone, with an empty ``HOME``, passed in 683 s
+(11.4 min) on the eight-core build machine, with no other job running. That
+covers the package installs and ``make -k ci`` with its 472 test runs in
+both simulators, the coverage report, the 13 proof tasks of ``make formal``
+(the longest, the bounded ingress proof, took 199 s) and the 30 mutants. The
+steps were not timed one by one. The CI limit is 120 minutes and the aim is
+30 minutes.
 
 Coverage instrumentation made the Verilator build of ``dv/unit/solve`` about
 14% longer (69 s against 60 s) and its 26 runs about 2% longer, so ``make
