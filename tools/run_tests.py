@@ -185,6 +185,9 @@ def main():
                     detail, checks = run_test(test, sim, args, leader)
             except Exception as error:
                 detail = f"runner error: {error!r}"
+            if sim == "poppy" and not leader:
+                # a copied cache is some tens of megabytes and is not read again
+                shutil.rmtree(args.build / sim / test["key"] / "cache", ignore_errors=True)
             ready[sim, test["directory"]].set()
         results.put((test, sim, detail, checks, time.monotonic() - start))
 
