@@ -521,65 +521,185 @@ returns zero with ``o_pslverr``.
 
 .. list-table::
    :header-rows: 1
+   :widths: 12 14 8 8 18 10 30
 
    * - offset
-     - name
+     - register
      - access
-     - fields
+     - bits
+     - field
+     - reset
+     - description
    * - 0x000
      - ID
      - RO
-     - 31:0 identifier 0x4243_5201
+     - 31:8
+     - BLOCK
+     - 0x424352
+     - block code, ``BCR`` in ASCII
+   * -
+     -
+     -
+     - 7:4
+     - MAJOR
+     - 1
+     - major version
+   * -
+     -
+     -
+     - 3:0
+     - MINOR
+     - 0
+     - minor version
    * - 0x004
      - CTRL
      - W1
-     - 0 clear counters, 1 clear source table valid bits; reads zero
+     - 0
+     - CLEAR_COUNTERS
+     - 0
+     - a one clears every counter
+   * -
+     -
+     -
+     - 1
+     - CLEAR_TABLE
+     - 0
+     - a one clears the valid bits of the source table
    * - 0x008
      - EST_CFG
      - RW
-     - 10:0 N (multiple of 64, 256 to N_MAX, reset 512), 22:16 M (1 to M_MAX,
-       reset 16)
+     - 10:0
+     - N
+     - 512
+     - window length, a multiple of 64 from 256 to N_MAX
+   * -
+     -
+     -
+     - 22:16
+     - M
+     - 16
+     - lag count, 1 to M_MAX
    * - 0x00C
      - QUAL_THR
      - RW
-     - 15:0 threshold, 16 fraction bits (reset 0x0F5C, about 0.06)
+     - 15:0
+     - THRESHOLD
+     - 0x0F5C
+     - quality threshold, 16 fraction bits (about 0.06)
    * - 0x010
      - CPE_CFG
      - RW
-     - 4:0 L (4 to 16, reset 8)
+     - 4:0
+     - L
+     - 8
+     - CPE window half-width L, 4 to 16
    * - 0x014
      - SYNC_CFG
      - RW
-     - 3:0 S (0 to 15, reset 0), 15:8 sync threshold, 8 fraction bits
-       (reset 0x80)
+     - 3:0
+     - S
+     - 0
+     - sync offset S, 0 to 15
+   * -
+     -
+     -
+     - 15:8
+     - THR
+     - 0x80
+     - sync threshold, 8 fraction bits
    * - 0x018
      - STATUS
      - RW1C
-     - sticky: 0 framing, 1 truncated, 2 overrun, 3 lost burst, 4 fallback,
-       5 sync absent, 6 slip, 7 SEQ_ERR
+     - 0
+     - FRAMING
+     - 0
+     - framing error
+   * -
+     -
+     -
+     - 1
+     - TRUNCATED
+     - 0
+     - truncated burst
+   * -
+     -
+     -
+     - 2
+     - OVERRUN
+     - 0
+     - beat dropped at the output buffer
+   * -
+     -
+     -
+     - 3
+     - LOST
+     - 0
+     - burst that kept no beat
+   * -
+     -
+     -
+     - 4
+     - FALLBACK
+     - 0
+     - fallback of any reason
+   * -
+     -
+     -
+     - 5
+     - SYNC_ABSENT
+     - 0
+     - sync word absent on a polarization
+   * -
+     -
+     -
+     - 6
+     - SLIP
+     - 0
+     - suspected cycle slip
+   * -
+     -
+     -
+     - 7
+     - SEQ_ERR
+     - 0
+     - sequence number mismatch at the NCO
    * - 0x01C
      - IRQ_EN
      - RW
-     - 7:0 enables of the STATUS bits (reset 0)
-   * - 0x020 to 0x02C
-     - SYNC_WORD0 to SYNC_WORD3
+     - 7:0
+     - ENABLE
+     - 0
+     - interrupt enable of each STATUS bit
+   * - 0x020 + 4i
+     - SYNC_WORDi
      - RW
-     - staged sync word bits 31:0 to 127:96 (reset 0)
-   * - 0x040 to 0x070
-     - counters
+     - 31:0
+     - WORD
+     - 0
+     - staged sync word bits 32i+31:32i (i = 0 to 3)
+   * - 0x080 + 4i
+     - TBL_VALIDi
      - RO
-     - see below
-   * - 0x080 to 0x09C
-     - TBL_VALID0 to TBL_VALID7
-     - RO
-     - valid bits of source table entries 32i to 32i+31
-   * - 0x400 to 0x7FC
-     - SRC_TABLE
+     - 31:0
+     - VALID
+     - 0
+     - valid bits of source table entries 32i to 32i+31 (i = 0 to 7)
+   * - 0x400 + 4i
+     - SRC_TABLEi
      - RW
-     - entry ``(offset - 0x400) / 4``, the stored step
+     - 31:0
+     - STEP
+     - 0
+     - stored step of source i (i = 0 to 255)
 
-Bits not named are reserved, read zero and must be written with zero; a write
-that sets a reserved bit is illegal. The interrupt ``o_irq`` is high while
+The counters occupy 0x040 to 0x070 and are listed below. The ID register
+reads 0x4243_5210, which is release 1.0. The reset column gives the value
+that a read returns after reset. CTRL always reads zero, and a one written
+to one of its bits acts once. A STATUS bit is sticky and is cleared by
+writing a one to it.
+
+Bits not named are reserved. They read zero and must be written with zero,
+and a write that sets a reserved bit is illegal. The interrupt ``o_irq`` is high while
 ``STATUS & IRQ_EN`` is non-zero.
 
 The sync word registers are staged. A write to SYNC_WORD0, 1 or 2 changes
