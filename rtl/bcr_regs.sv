@@ -32,7 +32,7 @@ module bcr_regs
     output logic    o_irq
 );
 
-  localparam logic [31:0] ID_VALUE = 32'h4243_5201;
+  localparam logic [31:0] ID_VALUE = {24'h42_4352, 4'd1, 4'd0};
   localparam int STATUS_W = 8;
   localparam int COUNTERS = 13;
   localparam int WORD_ADDR_W = 10;

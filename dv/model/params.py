@@ -64,7 +64,9 @@ class Params:
     cpe_iters: int = 12
     pa_w: int = 12
     slip_w: int = 8
-    id_value: int = 0x42435201
+    id_block: int = 0x424352
+    id_major: int = 1
+    id_minor: int = 0
     baud: float = 30.72e9
 
     atan_table: list = field(init=False)
@@ -75,6 +77,7 @@ class Params:
     def __post_init__(self):
         lanes, n_max, m_max = self.lanes, self.n_max, self.m_max
         assert lanes % self.group == 0 and n_max % lanes == 0
+        self.id_value = (self.id_block << 8) | (self.id_major << 4) | self.id_minor
         self.lane_cnt_w = clog2(lanes + 1)
         self.n_w = clog2(n_max + 1)
         self.m_w = clog2(m_max + 1)
