@@ -10,11 +10,15 @@ UNIT ?=
 PNR_UNITS := bcr_regs bcr_sync bcr_egress bcr_ingress bcr_solve bcr_nco bcr_pow4 bcr_cpe bcr_xcorr
 PNR_L16_UNITS :=
 
-.PHONY: all ci lint lint-unit test elab clean mutants synth coverage formal formal-full pnr
+.PHONY: all ci lint lint-unit test elab clean mutants synth coverage formal formal-full pnr header
 
 all: ci
 
-ci: lint test elab coverage formal mutants
+ci: lint header test elab coverage formal mutants
+
+# the C register header against the register map of the specification
+header:
+	python3 dv/regs/check_header.py
 
 include tools/flow.mk
 

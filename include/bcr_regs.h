@@ -29,13 +29,23 @@
 #define BCR_TBL_VALID(i)   (0x080u + 4u * (uint32_t)(i))
 #define BCR_SRC_TABLE(src) (0x400u + 4u * (uint32_t)(src))
 
-#define BCR_ID_VALUE       0x42435201u
+/* ID, release 1.0 */
+#define BCR_ID_RESET             0x42435210u
+#define BCR_ID_VALUE             BCR_ID_RESET
+#define BCR_ID_BLOCK_SHIFT       8
+#define BCR_ID_BLOCK_MASK        0xFFFFFF00u
+#define BCR_ID_MAJOR_SHIFT       4
+#define BCR_ID_MAJOR_MASK        0x000000F0u
+#define BCR_ID_MINOR_SHIFT       0
+#define BCR_ID_MINOR_MASK        0x0000000Fu
 
-/* CTRL */
+/* CTRL, reads zero */
+#define BCR_CTRL_RESET           0x00000000u
 #define BCR_CTRL_CLEAR_COUNTERS  (1u << 0)
 #define BCR_CTRL_CLEAR_TABLE     (1u << 1)
 
 /* EST_CFG */
+#define BCR_EST_CFG_RESET        0x00100200u
 #define BCR_EST_CFG_N_SHIFT      0
 #define BCR_EST_CFG_N_MASK       0x000007FFu
 #define BCR_EST_CFG_M_SHIFT      16
@@ -44,26 +54,42 @@
   ((((uint32_t)(n)) << BCR_EST_CFG_N_SHIFT) | (((uint32_t)(m)) << BCR_EST_CFG_M_SHIFT))
 
 /* QUAL_THR, 16 fraction bits */
-#define BCR_QUAL_THR_MASK        0x0000FFFFu
+#define BCR_QUAL_THR_RESET       0x00000F5Cu
+#define BCR_QUAL_THR_THRESHOLD_SHIFT 0
+#define BCR_QUAL_THR_THRESHOLD_MASK  0x0000FFFFu
 
 /* CPE_CFG */
+#define BCR_CPE_CFG_RESET        0x00000008u
+#define BCR_CPE_CFG_L_SHIFT      0
 #define BCR_CPE_CFG_L_MASK       0x0000001Fu
 
 /* SYNC_CFG, threshold with 8 fraction bits */
+#define BCR_SYNC_CFG_RESET       0x00008000u
 #define BCR_SYNC_CFG_S_SHIFT     0
 #define BCR_SYNC_CFG_S_MASK      0x0000000Fu
 #define BCR_SYNC_CFG_THR_SHIFT   8
 #define BCR_SYNC_CFG_THR_MASK    0x0000FF00u
 
-/* STATUS and IRQ_EN bits */
-#define BCR_ST_FRAMING           (1u << 0)
-#define BCR_ST_TRUNCATED         (1u << 1)
-#define BCR_ST_OVERRUN           (1u << 2)
-#define BCR_ST_LOST              (1u << 3)
-#define BCR_ST_FALLBACK          (1u << 4)
-#define BCR_ST_SYNC_ABSENT       (1u << 5)
-#define BCR_ST_SLIP              (1u << 6)
-#define BCR_ST_SEQ_ERR           (1u << 7)
+/* STATUS bits, write one to clear */
+#define BCR_STATUS_RESET         0x00000000u
+#define BCR_STATUS_FRAMING       (1u << 0)
+#define BCR_STATUS_TRUNCATED     (1u << 1)
+#define BCR_STATUS_OVERRUN       (1u << 2)
+#define BCR_STATUS_LOST          (1u << 3)
+#define BCR_STATUS_FALLBACK      (1u << 4)
+#define BCR_STATUS_SYNC_ABSENT   (1u << 5)
+#define BCR_STATUS_SLIP          (1u << 6)
+#define BCR_STATUS_SEQ_ERR       (1u << 7)
+
+/* IRQ_EN, one enable for each STATUS bit */
+#define BCR_IRQ_EN_RESET         0x00000000u
+#define BCR_IRQ_EN_ENABLE_SHIFT  0
+#define BCR_IRQ_EN_ENABLE_MASK   0x000000FFu
+
+/* whole-word registers */
+#define BCR_SYNC_WORD_RESET      0x00000000u
+#define BCR_TBL_VALID_RESET      0x00000000u
+#define BCR_SRC_TABLE_RESET      0x00000000u
 
 /* record fields of the output tuser at production widths */
 #define BCR_TUSER_SRC_LSB        0
