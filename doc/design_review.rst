@@ -1,12 +1,11 @@
 Design review
 =============
 
-The architecture was reviewed before design work by working concrete cases
-through it: operations that meet on the same state, full queues, errors and
-resets in mid-operation, and the budgets recomputed. Each row gives the
-failing case found, its severity, the change made and the test or run that
-covers it. A later reading of the plan and the requirements added DR-15 to
-DR-17.
+The architecture was reviewed before design work. Concrete cases were worked
+through for ordinary operation, for limits, errors and mode changes, and for
+the budgets. Each row gives the failing case found, its severity, the change
+made and the test that covers it. Rows DR-15 to DR-17 were added after the
+review.
 
 A covering test is named as ``<test directory>/<test>``, relative to ``dv``,
 and runs under ``make test``.
@@ -133,7 +132,8 @@ and runs under ``make test``.
      - minor
      - No change to the metric. The specification lists the limitation and
        states the noise level of the robustness test.
-     - top/noise_zero at the stated noise level; the clipped case itself is a stated limitation and is not asserted
+     - top/noise_zero at the stated noise level, top/clipped for full-scale
+       noise against the reference model
    * - DR-15
      - Sync offset 0, output stalled with burst A's last beat in the reserved
        entry. Burst B loses its first 20 beats, so it had no record slot and
