@@ -152,8 +152,8 @@ Input sideband
      - source ID, taken from the first beat
    * - 8+LANE_CNT_W:9 (15:9)
      - ``lanes``
-     - on the ``tlast`` beat, the number of valid lanes, 1 to LANES; 0 or a
-       value over LANES means LANES
+     - on the ``tlast`` beat, the number of valid lanes, 1 to LANES (0 or a
+       value over LANES means LANES)
 
 On every beat other than the last, all lanes are valid and ``lanes`` is
 ignored. ``src`` is ignored except on the first beat.
@@ -184,14 +184,15 @@ the ``tlast`` beat and are zero on every other beat.
      - valid lanes in this beat (LANES except on a partial last beat)
    * - 55:24
      - ``est``
-     - computed estimate, signed, in 2^-32 turn per symbol; zero when the
-       burst was not estimated (short or busy)
+     - computed estimate, signed, in 2^-32 turn per symbol, or zero when
+       the burst was not estimated (short or busy)
    * - 87:56
      - ``step``
      - applied NCO step, same format
    * - 103:88
      - ``quality``
-     - quality ratio, unsigned, 16 fraction bits; zero when not estimated
+     - quality ratio, unsigned, 16 fraction bits, or zero when not
+       estimated
    * - 104
      - ``fallback``
      - the stored estimate (or zero) was applied instead of ``est``
@@ -256,17 +257,17 @@ Framing errors
      - behavior
    * - ``start`` while a burst is open
      - the open burst ends at its previous beat and is marked bad
-       (``bad_trunc``); the new burst opens
+       (``bad_trunc``), and the new burst opens
    * - ``start`` fewer than 3 cycles after the previous accepted start
      - the new burst is discarded up to its ``tlast`` or the next accepted
        start (an idle cycle does not end the discard), and one framing error
-       is counted; a burst still open ends at its previous beat and is marked
-       bad
+       is counted. A burst still open ends at its previous beat and is
+       marked bad.
    * - a beat with no open burst
      - discarded, one framing error counted for each such beat
    * - an idle cycle inside a burst
-     - the burst ends at its previous beat and is marked bad (``bad_trunc``);
-       later beats without ``start`` are beats with no open burst
+     - the burst ends at its previous beat and is marked bad (``bad_trunc``).
+       Later beats without ``start`` are beats with no open burst.
 
 A truncated burst keeps its window, shortened to the symbols received.
 
@@ -447,7 +448,7 @@ Sync word
 
 The sync word is 64 symbols, held in SYNC_WORD0 to SYNC_WORD3 as 128 bits.
 Symbol j uses bit ``2j`` for I and bit ``2j+1`` for Q, where 0 stands for +1
-and 1 for -1; bit 0 of the word is bit 0 of SYNC_WORD0. The word sits at burst
+and 1 for -1. Bit 0 of the word is bit 0 of SYNC_WORD0. The word sits at burst
 symbols ``64 S`` to ``64 S + 63``, where S is the sync offset (0 to 15).
 
 For each polarization, with y_j the corrected symbols and w_j the word symbols
@@ -505,8 +506,8 @@ beats are ignored. Reset clears all control state, valid bits, queues,
 counters, status, the interrupt enable and the source table valid bits, and
 sets every configuration register to its reset value. Memory contents are not
 cleared, and no memory word is read before it is written. A burst that began
-before reset ended is not resumed; its later beats are beats with no open
-burst. The first cycle with ``i_rst_n`` high accepts an input beat and an APB
+before reset ended is not resumed, and its later beats are beats with no
+open burst. The first cycle with ``i_rst_n`` high accepts an input beat and an APB
 access.
 
 Registers
