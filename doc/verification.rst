@@ -21,6 +21,12 @@ CI targets
    * - ``make lint``
      - both linters on every build (prod, l16, n256, m4, m64)
      - any warning
+   * - ``make header``
+     - compiles a probe of ``include/bcr_regs.h`` and compares every register
+       address, field, reset value, record field and fallback reason with the
+       tables of the interface specification
+     - any difference, a macro that the specification does not name, or a
+       header that does not compile
    * - ``make test``
      - every test of every ``tests.txt`` under ``dv/``, in both simulators,
        with the Verilator builds carrying line, branch and user coverage
@@ -42,6 +48,22 @@ CI targets
 
 ``make formal-full`` runs the longer proofs described under Formal proofs and
 is not part of CI.
+
+Registers
+---------
+
+The register map is checked twice. ``top/apb_regs`` reads every register after
+reset, ID included, and compares each full 32-bit value with the reference
+model, whose reset values and ID (block code, major and minor version) are its
+own parameters. The same test writes legal, illegal and partial-strobe values
+and reads them back, and other top-level tests cover the source table, the
+staged sync word, the counters and the interrupt. ``make header`` reads the
+register table, the counter table and the output sideband table of the
+interface specification, and checks them against the C header and against the
+reset values of the reference model. A copy of the RTL with its ID set to
+version 0.1 failed ``top/apb_regs`` on both ID reads in the team simulator,
+and copies of the header with one address, shift, reset value or record field
+changed, one macro removed or one added each failed ``make header``.
 
 Estimator testbench
 -------------------
