@@ -165,14 +165,14 @@ Pipelines
      - fourth power, wait for the next beat while the take mask of the
        window is decoded and registered, window sum, seven CORDIC stages,
        three track stages, lookup, derotation products, their sum with
-       rounding and saturation; the beats wait in a 32-word RAM
+       rounding and saturation, while the beats wait in a 32-word RAM
    * - bcr_sync
      - 1 for the beats, 4 more for the decision
      - per-lane correlation terms, two reduction stages, decision
    * - bcr_egress
      - 3 with no hold
-     - buffer write, read, rotation and output register; a burst's head
-       waits for its decision
+     - buffer write, read, rotation and output register, with a burst's head
+       held until its decision
 
 bcr_ingress keeps two register stages of the full beat, and its RAM does the
 rest of the delay. The input register is kept for the port timing. An input
@@ -325,7 +325,7 @@ Parameters
      - multiple of 64, at least 256
    * - M_MAX
      - 16
-     - 1 to 64
+     - at least 1, with 2 M_MAX below N_MIN (256)
    * - MACS
      - 256
      - 4 x LANES
@@ -334,13 +334,14 @@ Parameters
      - ``ceil(M_MAX/2) * max(N_MAX/LANES, 6) + 32``
    * - QUEUE_DEPTH
      - 64
-     - power of two above ``ceil(DELAY_BEATS/3) + 8``
+     - smallest power of two of at least ``ceil(DELAY_BEATS/3) + 8``
    * - BUF_DEPTH
      - 64
-     - power of two above ``16 * 64/LANES + 6 + 32 + 2 + 1``
+     - smallest power of two of at least ``16 * 64/LANES + 6 + 32 + 2 + 1``
    * - SEQ_W
      - 8
-     - wide enough that no sequence number repeats inside the block
+     - ``max(8, clog2(QUEUE_DEPTH + BUF_DEPTH) + 1)``, so that no sequence
+       number repeats inside the block
 
 The builds tested are the production build and four others: 16 lanes,
 N_MAX = 256, M_MAX = 4 and M_MAX = 64. The file lists in ``rtl`` name them.
