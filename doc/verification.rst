@@ -60,10 +60,11 @@ and reads them back, and other top-level tests cover the source table, the
 staged sync word, the counters and the interrupt. ``make header`` reads the
 register table, the counter table and the output sideband table of the
 interface specification, and checks them against the C header and against the
-reset values of the reference model. A copy of the RTL with its ID set to
-version 0.1 failed ``top/apb_regs`` on both ID reads in the team simulator,
-and copies of the header with one address, shift, reset value or record field
-changed, one macro removed or one added each failed ``make header``.
+reset values and the output sideband layout of the reference model. A copy of
+the RTL with its ID set to version 0.1 failed ``top/apb_regs`` on both ID
+reads in the team simulator, and copies of the header with one address, shift,
+reset value or record field changed, one macro removed or one added each
+failed ``make header``.
 
 Estimator testbench
 -------------------

@@ -121,12 +121,13 @@ def expectations(spec, params):
     for offset, name, _ in counters:
         expect[f"BCR_{name}"] = number(offset)
 
+    sideband_bits = {}
     for bits, field, meaning in sideband:
         name = field.strip("`")
         if name == "reserved":
             continue
-        low = re.search(r"(\d+)$", bits.split()[0])
-        expect[f"BCR_TUSER_{name.upper()}_LSB"] = int(low.group(1))
+        sideband_bits[name] = bit_range(bits)
+        expect[f"BCR_TUSER_{name.upper()}_LSB"] = sideband_bits[name][1]
         if name == "reason":
             for value, word in re.findall(r"(\d+) (\w+)", meaning):
                 expect[f"BCR_REASON_{word.upper()}"] = int(value)
@@ -139,7 +140,14 @@ def expectations(spec, params):
              "QUAL_THR": params.thr_reset,
              "CPE_CFG": params.l_reset,
              "SYNC_CFG": params.sync_thr_reset << 8}
-    problems = [f"reference model {name} reset 0x{value:08x}, specification "
+    problems = []
+    low = 0
+    for name, width in params.tuser_fields():
+        if sideband_bits.get(name) != (low + width - 1, low):
+            problems.append(f"reference model tuser field {name} at {low + width - 1}:{low}, "
+                            f"specification {sideband_bits.get(name)}")
+        low += width
+    problems += [f"reference model {name} reset 0x{value:08x}, specification "
                 f"0x{by_name[name]['reset']:08x}"
                 for name, value in model.items() if by_name[name]["reset"] != value]
     return expect, problems
