@@ -849,7 +849,8 @@ deliberate test bug, never against the product.
        both simulators
    * - delay line, proof and simulation
      - in ``bcr_delay_line.sv`` the write data register loads on
-       ``write_valid_r`` instead of ``i_valid``
+       ``write_valid_r`` instead of ``i_valid``, in the delay line as it was
+       before its write register was removed (not repeated since)
      - task delay4 with ``u_sva.a_data`` at cycle 6, and
        ``unit/ingress/directed`` with ``u_delay_line_sva.a_data`` in both
        simulators
