@@ -700,8 +700,8 @@ to one of its bits acts once. A STATUS bit is sticky and is cleared by
 writing a one to it.
 
 Bits not named are reserved. They read zero and must be written with zero,
-and a write that sets a reserved bit is illegal. The interrupt ``o_irq`` is high while
-``STATUS & IRQ_EN`` is non-zero.
+and a write that sets a reserved bit is illegal. The interrupt ``o_irq`` is
+high while ``STATUS & IRQ_EN`` is non-zero.
 
 The sync word registers are staged. A write to SYNC_WORD0, 1 or 2 changes
 only the staged copy. A write to SYNC_WORD3 copies all four staged words to
