@@ -334,7 +334,7 @@ Lags are solved in pairs, lags 2p-1 and 2p in pass p. Let
 
 The estimate is ``est = sat(32, (S(M) c(M) + 2^25) >>> 26)``, a signed phase
 increment per symbol in units of 2^-32 turn. The fourth power scales the
-frequency by four, so the capture range is |f| < baud/8 (3.84 GHz at
+frequency by four, so the capture range is ``|f| < baud/8`` (3.84 GHz at
 30.72 GBaud), where lag 1 wraps.
 
 Quality and reliability
