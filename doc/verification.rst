@@ -432,6 +432,7 @@ The bin is hit when, while ``i_m_tready`` stays low, the beat that waited as it
 fell and the input beats certain to have reached the buffer since then number
 BUF_DEPTH or more. Some of them may have been dropped, which also means that
 the buffer was full.
+
 A wait on the source table is an access to an address from 0x400 to 0x7FC
 that sees ``o_pready`` low out of reset, because every other access completes
 without a wait state.
@@ -644,7 +645,7 @@ The lanes8 induction of the CI set is the unbounded proof of the same
 properties at 8 lanes.
 
 Estimator latency
-~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^
 
 The tasks of ``formal/latency/latency.sby`` bound the time from the window's
 last z beat at the bcr_xcorr input to the burst's result in the NCO's result
@@ -756,7 +757,7 @@ engines name it but are slow here. Against a deliberate bug, yices had not
 reached cycle 20 after 8 minutes.
 
 Simulation counterparts
-~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^
 
 Every proved property also runs as a concurrent assertion in both simulators.
 The ingress and delay line proofs read the same check modules that are bound
