@@ -86,7 +86,7 @@
 #define BCR_IRQ_EN_ENABLE_SHIFT  0
 #define BCR_IRQ_EN_ENABLE_MASK   0x000000FFu
 
-/* whole-word registers */
+/* resets of the whole-word registers */
 #define BCR_SYNC_WORD_RESET      0x00000000u
 #define BCR_TBL_VALID_RESET      0x00000000u
 #define BCR_SRC_TABLE_RESET      0x00000000u
