@@ -11,8 +11,8 @@ module fakeregfile_128x64 (
 );
 
   bcr_regfile_model #(
-      .WORDS (128),
-      .BITS  (64)
+      .WORDS(128),
+      .BITS (64)
   ) u_model (
       .rclk     (rclk),
       .wclk     (wclk),

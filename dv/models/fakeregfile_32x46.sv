@@ -11,8 +11,8 @@ module fakeregfile_32x46 (
 );
 
   bcr_regfile_model #(
-      .WORDS (32),
-      .BITS  (46)
+      .WORDS(32),
+      .BITS (46)
   ) u_model (
       .rclk     (rclk),
       .wclk     (wclk),

@@ -11,8 +11,8 @@ module fakeregfile_64x64 (
 );
 
   bcr_regfile_model #(
-      .WORDS (64),
-      .BITS  (64)
+      .WORDS(64),
+      .BITS (64)
   ) u_model (
       .rclk     (rclk),
       .wclk     (wclk),

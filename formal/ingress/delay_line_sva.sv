@@ -26,7 +26,6 @@ module bcr_delay_line_sva #(
   a_valid :
   assert property (@(posedge i_clk) !i_rst_n || (o_valid == shadow_valid_r[DELAY-1]));
   a_data :
-  assert property (@(posedge i_clk) !i_rst_n || !o_valid
-                   || (o_data == shadow_data_r[DELAY-1]));
+  assert property (@(posedge i_clk) !i_rst_n || !o_valid || (o_data == shadow_data_r[DELAY-1]));
 
 endmodule

@@ -3,7 +3,7 @@ module bcr_xcorr_csa_sva #(
     parameter int ROWS_IN  = 9,
     parameter int ROWS_OUT = 2
 ) (
-    input logic                         i_clk,
+    input logic                       i_clk,
     input logic [ ROWS_IN-1:0][W-1:0] i_rows,
     input logic [ROWS_OUT-1:0][W-1:0] o_rows
 );
