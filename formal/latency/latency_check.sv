@@ -5,14 +5,14 @@ module bcr_latency_check
     input logic i_rst_n,
 
     // window beats at the tap, before bcr_pow4
-    input logic                  i_win_valid,
-    input logic                  i_win_last,
-    input logic [LANE_CNT_W-1:0] i_win_lanes,
-    input logic                  i_admit,
-    input logic [    SLOT_W-1:0] i_slot,
-    input est_cfg_t              i_cfg,
-    input logic [      TS_W-1:0] i_t_first,
-    input logic [     SRC_W-1:0] i_src,
+    input logic                      i_win_valid,
+    input logic                      i_win_last,
+    input logic     [LANE_CNT_W-1:0] i_win_lanes,
+    input logic                      i_admit,
+    input logic     [    SLOT_W-1:0] i_slot,
+    input est_cfg_t                  i_cfg,
+    input logic     [      TS_W-1:0] i_t_first,
+    input logic     [     SRC_W-1:0] i_src,
 
     // data, never constrained
     input zbeat_t            i_z_data,
@@ -46,35 +46,35 @@ module bcr_latency_check
 
   // window model
   logic                   open_r;
-  logic      [BEATS_W-1:0] beat_r;
+  logic     [BEATS_W-1:0] beat_r;
   logic                   admit_r;
-  logic      [ SLOT_W-1:0] slot_r;
+  logic     [ SLOT_W-1:0] slot_r;
   est_cfg_t               cfg_r;
-  logic      [   TS_W-1:0] t_first_r;
-  logic      [  SRC_W-1:0] src_r;
-  logic      [  SEQ_W-1:0] seq_r;
-  logic      [  GAP_W-1:0] since_r;
+  logic     [   TS_W-1:0] t_first_r;
+  logic     [  SRC_W-1:0] src_r;
+  logic     [  SEQ_W-1:0] seq_r;
+  logic     [  GAP_W-1:0] since_r;
 
   logic                   win_first;
-  logic      [BEATS_W-1:0] win_beat;
+  logic     [BEATS_W-1:0] win_beat;
   logic                   win_admit;
-  logic      [ SLOT_W-1:0] win_slot;
+  logic     [ SLOT_W-1:0] win_slot;
   est_cfg_t               win_cfg;
-  logic      [   TS_W-1:0] win_t_first;
-  logic      [  SRC_W-1:0] win_src;
+  logic     [   TS_W-1:0] win_t_first;
+  logic     [  SRC_W-1:0] win_src;
   logic                   win_full;
   logic                   cfg_ok;
 
-  logic      [  SLOTS-1:0] slot_free;
+  logic     [  SLOTS-1:0] slot_free;
 
-  assign win_first   = i_win_valid && !open_r;
-  assign win_beat    = win_first ? '0 : beat_r;
-  assign win_admit   = win_first ? i_admit : admit_r;
-  assign win_slot    = win_first ? i_slot : slot_r;
-  assign win_cfg     = win_first ? i_cfg : cfg_r;
+  assign win_first = i_win_valid && !open_r;
+  assign win_beat = win_first ? '0 : beat_r;
+  assign win_admit = win_first ? i_admit : admit_r;
+  assign win_slot = win_first ? i_slot : slot_r;
+  assign win_cfg = win_first ? i_cfg : cfg_r;
   assign win_t_first = win_first ? i_t_first : t_first_r;
-  assign win_src     = win_first ? i_src : src_r;
-  assign win_full    = (BEATS_W'(win_cfg.n >> LANE_SHIFT) == win_beat + 1'b1);
+  assign win_src = win_first ? i_src : src_r;
+  assign win_full = (BEATS_W'(win_cfg.n >> LANE_SHIFT) == win_beat + 1'b1);
 
   assign cfg_ok = ((i_cfg.n & N_W'(N_STEP - 1)) == '0) && (int'(i_cfg.n) >= N_MIN)
       && (int'(i_cfg.n) <= N_MAX) && (int'(i_cfg.m) >= 1) && (int'(i_cfg.m) <= M_MAX);
@@ -109,11 +109,11 @@ module bcr_latency_check
   end
 
   // tap, allocation and descriptor as bcr_ingress drives them
-  logic                  tap_valid;
-  tap_side_t             tap_side;
-  logic                  alloc_valid;
-  logic                  desc_valid;
-  desc_t                 desc;
+  logic      tap_valid;
+  tap_side_t tap_side;
+  logic      alloc_valid;
+  logic      desc_valid;
+  desc_t     desc;
 
   assign tap_valid   = i_win_valid && win_admit;
   assign alloc_valid = tap_valid && win_first;
@@ -171,24 +171,24 @@ module bcr_latency_check
   end
 
   // correlator and solver
-  logic                         ctx_free;
-  logic                         job_valid;
-  job_t                         job;
-  logic                         lag_valid;
-  lag_pair_t                    lag;
-  logic                         end_valid;
-  job_end_t                     job_end;
-  logic                         rd_en;
-  logic      [    SLOT_W-1:0]   rd_slot;
-  logic      [WIN_BEAT_W-1:0]   rd_beat;
-  logic                         res_valid;
-  res_entry_t                   res;
-  logic                         res_push;
-  logic      [     SEQ_W-1:0]   res_push_seq;
-  logic                         tbl_ack;
-  logic      [          31:0]   tbl_rdata;
-  logic      [      SRCS-1:0]   tbl_valid;
-  logic      [           4:0]   events;
+  logic                        ctx_free;
+  logic                        job_valid;
+  job_t                        job;
+  logic                        lag_valid;
+  lag_pair_t                   lag;
+  logic                        end_valid;
+  job_end_t                    job_end;
+  logic                        rd_en;
+  logic       [    SLOT_W-1:0] rd_slot;
+  logic       [WIN_BEAT_W-1:0] rd_beat;
+  logic                        res_valid;
+  res_entry_t                  res;
+  logic                        res_push;
+  logic       [     SEQ_W-1:0] res_push_seq;
+  logic                        tbl_ack;
+  logic       [          31:0] tbl_rdata;
+  logic       [      SRCS-1:0] tbl_valid;
+  logic       [           4:0] events;
 
   bcr_xcorr u_xcorr (
       .i_clk        (i_clk),
@@ -279,10 +279,10 @@ module bcr_latency_check
   end
 
   // a job that starts on its first z beat is the estimator found idle
-  logic                 z_first_r;
-  logic [  SEQ_W-1:0]   z_seq_r;
-  logic [BEATS_W-1:0]   z_beats_r;
-  logic                 live;
+  logic               z_first_r;
+  logic [  SEQ_W-1:0] z_seq_r;
+  logic [BEATS_W-1:0] z_beats_r;
+  logic               live;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -300,7 +300,7 @@ module bcr_latency_check
 
   // cycles from the window's last z beat to the result in the queue
   function automatic logic [BOUND_W-1:0] bound(input logic [M_W-1:0] m,
-                                                input logic [BEATS_W-1:0] beats);
+                                               input logic [BEATS_W-1:0] beats);
     logic [BOUND_W-1:0] passes;
     logic [BOUND_W-1:0] pass_len;
     passes   = BOUND_W'((int'(m) + 1) / 2);
@@ -308,17 +308,17 @@ module bcr_latency_check
     return passes * pass_len - BOUND_W'(beats) + BOUND_W'(BACK_CYCLES);
   endfunction
 
-  logic                 watch_r;
-  logic                 watch_ended_r;
-  logic [  SEQ_W-1:0]   watch_seq_r;
-  logic [    M_W-1:0]   watch_m_r;
-  logic [BOUND_W-1:0]   watch_bound_r;
-  logic [BOUND_W-1:0]   watch_count_r;
-  logic                 watch_start;
-  logic                 watch_open;
-  logic                 watch_pushed;
-  logic                 watch_last;
-  logic [BEATS_W-1:0]   last_beats;
+  logic               watch_r;
+  logic               watch_ended_r;
+  logic [  SEQ_W-1:0] watch_seq_r;
+  logic [    M_W-1:0] watch_m_r;
+  logic [BOUND_W-1:0] watch_bound_r;
+  logic [BOUND_W-1:0] watch_count_r;
+  logic               watch_start;
+  logic               watch_open;
+  logic               watch_pushed;
+  logic               watch_last;
+  logic [BEATS_W-1:0] last_beats;
 
   // the job is seen one cycle after its first z beat, which may be followed by the last
   assign watch_start  = !watch_r && live && i_watch;

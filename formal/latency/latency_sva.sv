@@ -1,14 +1,14 @@
 module bcr_latency_sva
   import bcr_pkg::*;
 (
-    input logic             i_clk,
-    input logic             i_rst_n,
-    input logic             i_z_valid,
-    input tap_side_t        i_z_side,
-    input logic             i_job_valid,
-    input job_t             i_job,
-    input logic             i_res_push,
-    input logic [SEQ_W-1:0] i_res_push_seq
+    input logic                  i_clk,
+    input logic                  i_rst_n,
+    input logic                  i_z_valid,
+    input tap_side_t             i_z_side,
+    input logic                  i_job_valid,
+    input job_t                  i_job,
+    input logic                  i_res_push,
+    input logic      [SEQ_W-1:0] i_res_push_seq
 );
 
   localparam int TRACKS = 8;
@@ -18,7 +18,7 @@ module bcr_latency_sva
 
   // cycles from the window's last z beat to the result in the queue
   function automatic logic [BOUND_W-1:0] bound(input logic [M_W-1:0] m,
-                                                input logic [BEATS_W-1:0] beats);
+                                               input logic [BEATS_W-1:0] beats);
     logic [BOUND_W-1:0] passes;
     logic [BOUND_W-1:0] pass_len;
     passes   = BOUND_W'((int'(m) + 1) / 2);
@@ -49,24 +49,23 @@ module bcr_latency_sva
   assign live = z_first_r && i_job_valid && (i_job.seq == z_seq_r);
 
   // one tracker per live burst, picked by the low bits of its sequence number
-  logic [  TRACKS-1:0] track_valid_r;
-  logic [  TRACKS-1:0] track_ended_r;
-  logic [   SEQ_W-1:0] track_seq_r   [TRACKS];
-  logic [     M_W-1:0] track_m_r     [TRACKS];
-  logic [ BOUND_W-1:0] track_bound_r [TRACKS];
-  logic [ BOUND_W-1:0] track_count_r [TRACKS];
-  logic [  TRACKS-1:0] track_start;
-  logic [  TRACKS-1:0] track_last;
-  logic [  TRACKS-1:0] track_pushed;
-  logic [TRACK_W-1:0]  live_idx;
+  logic [ TRACKS-1:0] track_valid_r;
+  logic [ TRACKS-1:0] track_ended_r;
+  logic [  SEQ_W-1:0] track_seq_r   [TRACKS];
+  logic [    M_W-1:0] track_m_r     [TRACKS];
+  logic [BOUND_W-1:0] track_bound_r [TRACKS];
+  logic [BOUND_W-1:0] track_count_r [TRACKS];
+  logic [ TRACKS-1:0] track_start;
+  logic [ TRACKS-1:0] track_last;
+  logic [ TRACKS-1:0] track_pushed;
+  logic [TRACK_W-1:0] live_idx;
 
   assign live_idx = TRACK_W'(z_seq_r);
 
   always_comb begin
     for (int idx = 0; idx < TRACKS; idx++) begin
-      track_start[idx]  = live && (int'(live_idx) == idx);
-      track_pushed[idx] = track_valid_r[idx] && i_res_push
-          && (i_res_push_seq == track_seq_r[idx]);
+      track_start[idx] = live && (int'(live_idx) == idx);
+      track_pushed[idx] = track_valid_r[idx] && i_res_push && (i_res_push_seq == track_seq_r[idx]);
       track_last[idx]   = i_z_valid && i_z_side.last && (track_start[idx]
           || (track_valid_r[idx] && !track_ended_r[idx] && (i_z_side.seq == track_seq_r[idx])));
     end
