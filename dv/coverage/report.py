@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import fnmatch
+import functools
 import re
 import subprocess
 import sys
@@ -8,16 +9,14 @@ from collections import defaultdict
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-RANGE_RE = re.compile(r"^(\d+)(?:-(\d+))?$")
 COVER_KINDS = ("covergroup", "user")
 PROPERTY_RE = re.compile(r"^\s*property\b.*?^\s*endproperty\b", re.M | re.S)
 
 
+@functools.cache
 def property_spans(name):
     path = ROOT / name
-    if not path.is_file():
-        return []
-    text = path.read_text(errors="replace")
+    text = path.read_text(errors="replace") if path.is_file() else ""
     spans = []
     for match in PROPERTY_RE.finditer(text):
         first = text.count("\n", 0, match.start()) + 1
@@ -25,30 +24,44 @@ def property_spans(name):
     return spans
 
 
+def read_list(path, fields, needed):
+    # entries in file order, each its parts or the problem it has
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        parts = raw.strip().split(None, fields - 1)
+        if parts and not parts[0].startswith("#"):
+            where = f"{path.name} line {number}"
+            yield where, parts if len(parts) == fields else f"{where}: {needed} are needed"
+
+
 def read_waivers(path):
     waivers = []
     problems = []
-    for number, raw in enumerate(path.read_text().splitlines(), 1):
-        line = raw.strip()
-        if not line or line.startswith("#"):
-            continue
-        parts = line.split(None, 2)
-        if len(parts) < 3:
-            problems.append(f"{path.name} line {number}: a file, lines and a reason are needed")
+    for where, parts in read_list(path, 3, "a file, lines and a reason"):
+        if isinstance(parts, str):
+            problems.append(parts)
             continue
         name, lines, reason = parts
+        match = re.fullmatch(r"(\d+)(?:-(\d+))?", lines)
         if lines in ("*", "property"):
             first, last = 0, sys.maxsize
+        elif match:
+            first, last = int(match.group(1)), int(match.group(2) or match.group(1))
         else:
-            match = RANGE_RE.match(lines)
-            if not match:
-                problems.append(f"{path.name} line {number}: lines '{lines}' not understood")
-                continue
-            first = int(match.group(1))
-            last = int(match.group(2) or first)
+            problems.append(f"{where}: lines '{lines}' not understood")
+            continue
         waivers.append({"file": name, "first": first, "last": last, "reason": reason,
-                        "property": lines == "property",
-                        "where": f"{path.name} line {number}", "used": 0})
+                        "property": lines == "property", "where": where, "used": 0})
+    return waivers, problems
+
+
+def read_cover_waivers(path):
+    waivers = []
+    problems = []
+    for where, parts in read_list(path, 2, "a point and a reason") if path.is_file() else ():
+        if isinstance(parts, str):
+            problems.append(parts)
+        else:
+            waivers.append({"point": parts[0], "reason": parts[1], "where": where, "used": 0})
     return waivers, problems
 
 
@@ -82,24 +95,6 @@ def read_points(path):
     return points, spans, cover
 
 
-def read_cover_waivers(path):
-    waivers = []
-    problems = []
-    if not path.is_file():
-        return waivers, problems
-    for number, raw in enumerate(path.read_text().splitlines(), 1):
-        line = raw.strip()
-        if not line or line.startswith("#"):
-            continue
-        parts = line.split(None, 1)
-        if len(parts) < 2:
-            problems.append(f"{path.name} line {number}: a point and a reason are needed")
-            continue
-        waivers.append({"point": parts[0], "reason": parts[1], "where": f"{path.name} line {number}",
-                        "used": 0})
-    return waivers, problems
-
-
 def report_cover(cover, waivers, out):
     # every bin of the testbench covergroups, summed over every test and build
     problems = []
@@ -117,13 +112,10 @@ def report_cover(cover, waivers, out):
             unhit.append(name)
             note = "not hit"
         rows.append(f"{name:52} {count:10}  {note}".rstrip())
-    for item in waivers:
-        if not item["used"]:
-            problems.append(f"{item['where']}: matches no cover point")
+    problems += [f"{item['where']}: matches no cover point" for item in waivers if not item["used"]]
     (out / "cover_points.txt").write_text("\n".join(rows) + "\n")
     print(f"{'cover point':52} {'hits':>10}")
-    for row in rows:
-        print(row)
+    print("\n".join(rows))
     return unhit, problems
 
 
@@ -154,27 +146,24 @@ def main():
                     str(merged)], cwd=ROOT, check=True)
 
     waivers, problems = read_waivers(args.waivers)
-    spans = {}
 
     def waived_by(name, line):
         for item in waivers:
             if not fnmatch.fnmatchcase(name, item["file"]):
                 continue
             if item["property"]:
-                if name not in spans:
-                    spans[name] = property_spans(name)
-                if any(first <= line <= last for first, last in spans[name]):
+                if any(first <= line <= last for first, last in property_spans(name)):
                     return item
             elif item["first"] <= line <= item["last"]:
                 return item
         return None
 
+    # a block's count stands for every source line it spans
     lines = defaultdict(int)
     branches = {}
     waived = defaultdict(int)
     points, point_lines, cover = read_points(merged)
-    for key, count in points.items():
-        name, line, column, kind, label = key
+    for (name, line, column, kind, label), count in points.items():
         if not name.startswith(args.rtl):
             continue
         waiver = waived_by(name, line)
@@ -184,33 +173,24 @@ def main():
                 problems.append(f"{name}:{line} is waived as a property but was hit")
             waived[name] += 1
             continue
-        # a block's count stands for every source line it spans
-        for number in point_lines[key]:
-            lines[(name, number)] = max(lines[(name, number)], count)
+        for number in point_lines[name, line, column, kind, label]:
+            lines[name, number] = max(lines[name, number], count)
         if kind == "branch":
-            branches[(name, line, column, label)] = count
-    for waiver in waivers:
-        if not waiver["used"]:
-            problems.append(f"{waiver['where']}: matches no coverage point")
+            branches[name, line, column, label] = count
+    problems += [f"{item['where']}: matches no coverage point" for item in waivers
+                 if not item["used"]]
 
     files = sorted({name for name, _ in lines} | set(waived))
-    table = []
     totals = [0, 0, 0, 0]
-    for name in files:
-        line_total = sum(1 for key in lines if key[0] == name)
-        line_hit = sum(1 for key, count in lines.items() if key[0] == name and count)
-        branch_total = sum(1 for key in branches if key[0] == name)
-        branch_hit = sum(1 for key, count in branches.items() if key[0] == name and count)
-        table.append((name, line_hit, line_total, branch_hit, branch_total, waived[name]))
-        for index, value in enumerate((line_hit, line_total, branch_hit, branch_total)):
-            totals[index] += value
-
     print(f"coverage of {args.rtl} from {len(inputs)} test runs")
     print(f"{'file':34} {'lines':>15} {'branches':>15} {'waived':>6}")
-    for name, line_hit, line_total, branch_hit, branch_total, count in table:
-        print(f"{name:34} {line_hit:5}/{line_total:<5} {percent(line_hit, line_total):5.1f}% "
-              f"{branch_hit:5}/{branch_total:<5} {percent(branch_hit, branch_total):5.1f}% "
-              f"{count:6}")
+    for name in files:
+        counts = [count for key, count in lines.items() if key[0] == name]
+        arms = [count for key, count in branches.items() if key[0] == name]
+        row = (sum(map(bool, counts)), len(counts), sum(map(bool, arms)), len(arms))
+        totals = [total + value for total, value in zip(totals, row)]
+        print(f"{name:34} {row[0]:5}/{row[1]:<5} {percent(row[0], row[1]):5.1f}% "
+              f"{row[2]:5}/{row[3]:<5} {percent(row[2], row[3]):5.1f}% {waived[name]:6}")
     line_percent = percent(totals[0], totals[1])
     branch_percent = percent(totals[2], totals[3])
     print(f"{'total':34} {totals[0]:5}/{totals[1]:<5} {line_percent:5.1f}% "
@@ -222,23 +202,23 @@ def main():
         if name not in files:
             print(f"no coverage point: {name}")
 
+    missed = sorted(key for key, count in branches.items() if not count)
     with open(args.out / "uncovered.txt", "w") as handle:
         for name, line in sorted(key for key, count in lines.items() if not count):
-            arms = sorted(label for key, label in ((key, key[3]) for key, count in
-                                                   branches.items() if not count)
-                          if key[0] == name and key[1] == line)
+            arms = sorted(label for key_name, key_line, _, label in missed
+                          if (key_name, key_line) == (name, line))
             handle.write(f"{name}:{line} {' '.join(arms) or 'line'}\n")
-        for name, line, _, label in sorted(key for key, count in branches.items() if not count):
-            if lines[(name, line)]:
+        for name, line, _, label in missed:
+            if lines.get((name, line)):
                 handle.write(f"{name}:{line} {label} (line hit)\n")
     print(f"uncovered lines and branches: {(args.out / 'uncovered.txt').relative_to(ROOT)}")
 
     cover_waivers, cover_problems = read_cover_waivers(args.cover_waivers)
+    unhit = []
     if cover:
         unhit, more = report_cover(cover, cover_waivers, args.out)
         cover_problems += more
     else:
-        unhit = []
         cover_problems.append("no cover point in the coverage data; the top-level tests must run "
                               "in Verilator with coverage")
 
