@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# usage: formal/run.sh [ci|full]
 set -u
 cd "$(dirname "$0")/.."
 root=$(pwd)

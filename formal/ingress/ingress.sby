@@ -1,4 +1,4 @@
-# run from the repository root: sby -f --prefix build/formal/ingress/ingress formal/ingress/ingress.sby
+# paths are relative to the repository root, where formal/run.sh runs this file
 
 [tasks]
 lanes8

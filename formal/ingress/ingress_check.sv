@@ -93,7 +93,7 @@ module bcr_ingress_check
       .o_ev_truncated  (ev_truncated)
   );
 
-  // reachability of the cases above
+  // reachability
   c_line_trunc :
   cover property (@(posedge i_clk) started_r && dl_valid && dl_side.trunc);
   c_line_partial :

@@ -1,5 +1,5 @@
-# lanes16 and bmc8 are bounded because deeper runs did not finish: the 16-lane
-# induction took 12 minutes, 16 lanes at depth 7 and 8 lanes at depth 10 ran
+# lanes16 and bmc8 are bounded because deeper runs did not finish. The 16-lane
+# induction took 12 minutes, and 16 lanes at depth 7 and 8 lanes at depth 10 ran
 # past 4 and 15 minutes.
 [tasks]
 lanes8 prove

@@ -65,8 +65,7 @@ module fv_acc
     end
   end
 
-  // the design's promises: reset first, a pass starts with a clear, at most a
-  // window of beats is added per pass, and each beat is bounded by full-scale z
+  // input constraints
   always_comb begin
     if (!started_r) begin
       assume (!i_add || i_clear);
@@ -92,7 +91,7 @@ module fv_acc
     end
   end
 
-  // no wrap: the accumulator equals the wide sum at every add and in between
+  // the accumulator never wraps
   always_ff @(posedge i_clk) begin
     if (i_rst_n && started_r) begin
       assert (acc_wide == shadow_r);
