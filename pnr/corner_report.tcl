@@ -1,8 +1,7 @@
-# per-corner slack, routing and cell figures for pnr/check_reports.py
-
 set report_file $::env(REPORTS_DIR)/6_corners.rpt
 set channel [open $report_file w]
 
+# worst slack by corner
 foreach corner $::env(CORNERS) {
     puts $channel "corner $corner setup [worst_slack -max -corner $corner]"
     puts $channel "corner $corner hold [worst_slack -min -corner $corner]"
@@ -21,6 +20,7 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $channel "unrouted $unrouted"
 
+# cells, macros and their area
 set cells 0
 set macros 0
 set area 0.0
@@ -40,6 +40,7 @@ puts $channel "cells $cells"
 puts $channel "macros $macros"
 puts $channel [format "area %.1f" [expr {$area / $dbu / $dbu}]]
 
+# worst paths
 foreach corner $::env(CORNERS) {
     foreach delay {max min} {
         puts $channel "worst path $corner $delay"
