@@ -1,5 +1,3 @@
-# gate-level simulation of the production build, one top-level test from X
-
 # The production netlist runs smoke in under a minute, so it is taken rather than a smaller build.
 # For the 16-lane build, set GATE_DEFINES to BCR_LANES=16 and GATE_TESTS to dv/top_l16/tests.txt.
 GATE_DEFINES :=

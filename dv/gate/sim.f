@@ -1,5 +1,4 @@
-// gate-level testbench, paths relative to the repository root; the build defines, the netlist
-// and the cell models are added on the command line
+// the build defines, the netlist and the cell models are given on the command line
 +define+TB_DUT=tb_gate_dut
 +define+TB_NO_RES_PUSH
 rtl/bcr_pkg.sv
