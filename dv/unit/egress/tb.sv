@@ -6,7 +6,6 @@ module tb;
   localparam int HEAD_LAG = 1 + RD_PIPE;
   localparam int RESET_CYCLES = 4;
   localparam int DRAIN_LIMIT = 4000;
-  localparam int TUSER_RAW_W = $bits(tuser_out_raw_t);
   localparam int WORDS = BEAT_W / 32;
   localparam int DROP_HEAD = 20;
   localparam int DROP_LENGTH = 60;
@@ -249,9 +248,7 @@ module tb;
     if (index > 0 && !bursts[index-1].aborted && bursts[index-1].dec_cycle + 1 > earliest) begin
       earliest = bursts[index-1].dec_cycle + 1;
     end
-    if (dec_mode == "early") begin
-      bursts[index].dec_cycle = earliest;
-    end else if (dec_mode == "late") begin
+    if (dec_mode == "late") begin
       bursts[index].dec_cycle = (deadline > earliest) ? deadline : earliest;
     end else if (dec_mode == "edge") begin
       // corners: first chance, the last beat, the cycle after it and the deadline
@@ -620,6 +617,15 @@ module tb;
     if (!$value$plusargs("no_drop=%d", no_drop)) no_drop = 0;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     void'($urandom(seed));
+    if (dec_mode != "random" && dec_mode != "late" && dec_mode != "edge") begin
+      $display("FAIL %s unknown decision mode %s", name, dec_mode);
+      $fatal(1, "bad plusarg");
+    end
+    if (ready_mode != "high" && ready_mode != "random" && ready_mode != "drop20"
+        && ready_mode != "stall32" && ready_mode != "long") begin
+      $display("FAIL %s unknown ready mode %s", name, ready_mode);
+      $fatal(1, "bad plusarg");
+    end
 
     used = 0;
     used_max = 0;
