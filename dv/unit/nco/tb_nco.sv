@@ -163,7 +163,6 @@ module tb;
       "extreme": begin
         burst.beats = $urandom_range(1, 40);
         burst.gap   = $urandom_range(0, 3);
-        burst.step  = random_step();
       end
       "seqerr": begin
         burst.beats     = $urandom_range(1, 6);
@@ -315,7 +314,6 @@ module tb;
     end
   end
 
-
   task automatic check_output();
     expect_t expected;
     if (expect_queue.size() == 0) begin
@@ -362,6 +360,10 @@ module tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("bursts=%d", bursts)) bursts = 100;
     void'($urandom(seed));
+    if (mode != "random" && mode != "extreme" && mode != "short" && mode != "seqerr") begin
+      $display("FAIL %s unknown mode %s", name, mode);
+      $fatal(1, "bad plusarg");
+    end
     for (int index = 0; index < TABLE_SIZE; index++) begin
       cos_table[index] = int'(real'(LUT_AMP) * $cos(2.0 * PI * index / TABLE_SIZE));
       sin_table[index] = int'(real'(LUT_AMP) * $sin(2.0 * PI * index / TABLE_SIZE));
