@@ -105,7 +105,7 @@ module ram_1p_bench #(
       if (last_was_write && reread) addr = last_write_addr;
       wdata = random_word();
 
-      // expected read data; the output holds while idle and is undefined after a write
+      // expected read data, held while idle and undefined after a write
       if (en && !we) begin
         expect_same  = last_was_write && (addr == last_write_addr);
         expect_valid = ref_written[addr];

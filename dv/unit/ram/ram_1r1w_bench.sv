@@ -111,8 +111,7 @@ module ram_1r1w_bench #(
       raddr = random_addr();
       if (collide) raddr = waddr;
 
-      // expected read data, from the array as it is before this edge's write; the output holds
-      // while no read is launched
+      // expected read data, from the array before this edge's write, held while re is low
       if (re) begin
         expect_same  = we && (raddr == waddr);
         expect_valid = expect_same || ref_written[raddr];
