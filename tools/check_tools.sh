@@ -3,7 +3,8 @@ set -euo pipefail
 
 # every tool the flow calls must be on PATH
 missing=0
-for tool in make c++ perl python3 timeout verilator verilator_coverage slang sby yosys yices bitwuzla poppy gatesyn; do
+for tool in make c++ perl python3 timeout verilator verilator_coverage slang sby yosys yosys-abc \
+  yosys-smtbmc yices-smt2 bitwuzla poppy gatesyn; do
   if ! command -v "$tool" >/dev/null; then
     echo "error: $tool is not on PATH; tools/README.rst lists what the flow needs" >&2
     missing=1
