@@ -341,7 +341,7 @@ module tb;
     add(cycles, n, m, n, n / LANES, DATA_RANDOM, JOB_DONE);
 
     // A queued window completes just as the job ahead ends and the next burst
-    // arrives: the queued job goes first and the new burst waits.
+    // arrives. The queued job goes first and the new burst waits.
     begin
       int plen;
       int opened;
