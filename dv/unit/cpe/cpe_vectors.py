@@ -94,10 +94,8 @@ def correct(re, im, length, l_value):
 
 
 class Burst:
-    def __init__(self, rng, kind, lanes, l_value, length):
+    def __init__(self, rng, kind, lanes, length):
         self.kind = kind
-        self.l_value = l_value
-        self.length = length
         self.x = make_symbols(rng, kind, length)
         self.y = make_symbols(rng, kind, length)
         self.beats = -(-length // lanes)
@@ -192,7 +190,7 @@ def main():
         if rng.random() < 0.3:
             length = beats * lanes
         l_value = int(rng.choice(l_values))
-        burst = Burst(rng, kind, lanes, l_value, length)
+        burst = Burst(rng, kind, lanes, length)
 
         # model
         slips = 0
