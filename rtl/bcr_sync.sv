@@ -96,8 +96,7 @@ module bcr_sync
   assign beat_first = i_valid && i_side.side.first;
   assign beat_live = i_valid && (i_side.side.first || burst_open_r);
   assign beat_last = beat_live && i_side.side.last;
-  assign beat_full = !i_side.side.last || (i_side.side.lanes == '0)
-      || (int'(i_side.side.lanes) >= LANES);
+  assign beat_full = (lane_count(i_side.side.last, i_side.side.lanes) == LANE_CNT_W'(LANES));
 
   assign index = beat_first ? '0 : index_r;
   assign word = beat_first ? i_sync_word : word_r;
