@@ -86,12 +86,7 @@ module bcr_egress
   assign beat_src = i_side.side.first ? i_side.side.src : src_r;
   assign beat_seq = i_side.side.first ? i_side.side.seq : seq_r;
 
-  always_comb begin
-    beat_lanes = LANE_CNT_W'(LANES);
-    if (i_side.side.last && (i_side.side.lanes != '0) && (int'(i_side.side.lanes) < LANES)) begin
-      beat_lanes = i_side.side.lanes;
-    end
-  end
+  assign beat_lanes = lane_count(i_side.side.last, i_side.side.lanes);
 
   always_comb begin
     wr_entry.bad_overrun = overrun_before;
@@ -231,8 +226,7 @@ module bcr_egress
     return (value == sym_t'(SYM_MIN)) ? sym_t'(SYM_MAX) : -value;
   endfunction
 
-  function automatic lanes_t rotate(input lanes_t lanes, input logic [1:0] rot,
-                                    input logic [LANE_CNT_W-1:0] count);
+  function automatic lanes_t rotate(input lanes_t lanes, input logic [1:0] rot);
     lanes_t result;
     for (int lane = 0; lane < LANES; lane++) begin
       cplx_t value;
@@ -243,12 +237,13 @@ module bcr_egress
         2'd2: result[lane] = '{i: negate(value.i), q: negate(value.q)};
         2'd3: result[lane] = '{i: value.q, q: negate(value.i)};
       endcase
-      if (lane >= int'(count)) begin
-        result[lane] = '0;
-      end
     end
     return result;
   endfunction
+
+  beat_t rd_masked;
+
+  assign rd_masked = mask_lanes(rd_entry.data, rd_entry.lanes);
 
   tuser_out_raw_t out_user;
 
@@ -295,8 +290,8 @@ module bcr_egress
 
   always_ff @(posedge i_clk) begin
     if (move) begin
-      o_m_tdata.x <= rotate(rd_entry.data.x, stage_dec_r.rot_x, rd_entry.lanes);
-      o_m_tdata.y <= rotate(rd_entry.data.y, stage_dec_r.rot_y, rd_entry.lanes);
+      o_m_tdata.x <= rotate(rd_masked.x, stage_dec_r.rot_x);
+      o_m_tdata.y <= rotate(rd_masked.y, stage_dec_r.rot_y);
     end
   end
 
