@@ -427,8 +427,8 @@ LANES/8 groups of eight. Group g of beat b starts at burst symbol
 or masked lanes. ``S_g`` is the sum of P4(y) over the window, and the group's
 fourth-power phase is ``theta4_g = angle(-S_g)``. The angle is the CORDIC of
 the angles section, without normalization, with inputs ``-Re S_g`` and
-``-Im S_g``, 12 iterations, the table ``CPE_ATAN_TABLE`` and one turn equal
-to 2^12.
+``-Im S_g``, 12 iterations, one turn equal to 2^12 and the table
+round(atan(2^-i) / 2pi * 2^12), which bcr_pkg rounds from ``ATAN_TABLE``.
 
 The track T is a 14-bit number, modulo one carrier turn, in units of 2^-14
 carrier turn. The burst's first group sets T to theta4 sign-extended to 14

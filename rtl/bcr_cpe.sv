@@ -30,7 +30,7 @@ module bcr_cpe
 
   // the negation and the gain of about 1.65 on a vector of up to sqrt(2) full scale
   localparam int VECTOR_W = WSUM_W + 2;
-  localparam cpe_atan_t CORDIC_ATAN = cpe_atan();
+  localparam cpe_atan_t CORDIC_ATAN = cpe_atan_t'(atan_pack(PA_W, CPE_ITERS));
   localparam int POW_LAT = 2;
   localparam int WSUM_LAT = 2;
   localparam int CORDIC_LAT = 1 + CPE_ITERS / ITERS_PER_STAGE;

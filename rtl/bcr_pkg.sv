@@ -376,7 +376,8 @@ package bcr_pkg;
   endfunction
 
   // cordic angle table, atan(2^-i) in 2^-ANG_W turn
-  localparam logic [ANG_W-1:0] ATAN_TABLE[24] = '{
+  localparam int ATAN_ENTRIES = 24;
+  localparam logic [ANG_W-1:0] ATAN_TABLE[ATAN_ENTRIES] = '{
       24'd2097152,
       24'd1238021,
       24'd654136,
@@ -403,30 +404,20 @@ package bcr_pkg;
       24'd0
   };
 
-  // cordic angle table of bcr_cpe, atan(2^-i) in 2^-PA_W turn
-  localparam logic [PA_W-1:0] CPE_ATAN_TABLE[CPE_ITERS] = '{
-      12'd512,
-      12'd302,
-      12'd160,
-      12'd81,
-      12'd41,
-      12'd20,
-      12'd10,
-      12'd5,
-      12'd3,
-      12'd1,
-      12'd1,
-      12'd0
-  };
+  typedef logic [ATAN_ENTRIES*ANG_W-1:0] atan_bits_t;
+
+  // first count angles rounded to 2^-width turn, angle i at bit i * width
+  function automatic atan_bits_t atan_pack(input int width, input int count);
+    atan_bits_t             bits;
+    logic       [ANG_W-1:0] angle;
+    bits = '0;
+    for (int i = 0; i < count; i++) begin
+      angle = (ATAN_TABLE[i] + ((ANG_W'(1) << (ANG_W - width)) >> 1)) >> (ANG_W - width);
+      bits  = bits | (atan_bits_t'(angle) << (i * width));
+    end
+    return bits;
+  endfunction
 
   typedef logic [CPE_ITERS-1:0][PA_W-1:0] cpe_atan_t;
-
-  function automatic cpe_atan_t cpe_atan();
-    cpe_atan_t table_out;
-    for (int i = 0; i < CPE_ITERS; i++) begin
-      table_out[i] = CPE_ATAN_TABLE[i];
-    end
-    return table_out;
-  endfunction
 
 endpackage

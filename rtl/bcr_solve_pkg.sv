@@ -64,11 +64,7 @@ package bcr_solve_pkg;
   typedef logic [CORDIC_ITERS-1:0][ANG_W-1:0] atan_t;
 
   function automatic atan_t atan_table();
-    atan_t table_out;
-    for (int i = 0; i < CORDIC_ITERS; i++) begin
-      table_out[i] = ATAN_TABLE[i];
-    end
-    return table_out;
+    return atan_t'(atan_pack(ANG_W, CORDIC_ITERS));
   endfunction
 
   // c(k) for every index the pass can form, zero past LAG_MAX

@@ -33,9 +33,8 @@ class Checks:
 def package_tables():
     text = open(os.path.join(ROOT, "rtl", "bcr_pkg.sv")).read()
     tables = {}
-    for name in ("ATAN_TABLE", "CPE_ATAN_TABLE"):
-        body = re.search(name + r"\[\d+\]\s*=\s*'\{(.*?)\};", text, re.S).group(1)
-        tables[name] = [int(v) for v in re.findall(r"\d+'d(\d+)", body)]
+    body = re.search(r"ATAN_TABLE\[\w+\]\s*=\s*'\{(.*?)\};", text, re.S).group(1)
+    tables["ATAN_TABLE"] = [int(v) for v in re.findall(r"\d+'d(\d+)", body)]
     values = {}
     for name in ("SQ_SHIFT", "SQ_W", "Z_SHIFT", "Z_W", "ANG_W", "CORDIC_W", "CORDIC_ITERS",
                  "KQ", "THR_RESET", "PA_W", "CPE_ITERS", "LUT_AMP", "ROT_SHIFT"):
@@ -49,8 +48,11 @@ def check_package(p, checks):
     tables, values = package_tables()
     checks.check(tables["ATAN_TABLE"][:p.cordic_iters] == p.atan_table[:p.cordic_iters],
                  "ATAN_TABLE differs from round(atan(2^-i) / 2pi * 2^24)")
-    checks.check(tables["CPE_ATAN_TABLE"] == p.cpe_atan_table,
-                 "CPE_ATAN_TABLE differs from round(atan(2^-i) / 2pi * 2^12)")
+    # the carrier phase takes ATAN_TABLE rounded to its own angle width
+    shift = p.ang_w - p.pa_w
+    cpe_table = [(v + (1 << shift >> 1)) >> shift for v in tables["ATAN_TABLE"][:p.cpe_iters]]
+    checks.check(cpe_table == p.cpe_atan_table,
+                 "ATAN_TABLE rounded to 2^-12 turn differs from round(atan(2^-i) / 2pi * 2^12)")
     mine = {"SQ_SHIFT": p.sq_shift, "SQ_W": p.sq_w, "Z_SHIFT": p.z_shift, "Z_W": p.z_w,
             "ANG_W": p.ang_w, "CORDIC_W": p.cordic_w, "CORDIC_ITERS": p.cordic_iters, "KQ": p.kq,
             "THR_RESET": p.thr_reset, "PA_W": p.pa_w, "CPE_ITERS": p.cpe_iters, "LUT_AMP": p.lut_amp,
