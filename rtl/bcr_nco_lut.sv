@@ -13,8 +13,8 @@ module bcr_nco_lut
   logic        [OFFSET_W-1:0] offset;
   logic signed [   LUT_W-1:0] cos_mag;
   logic signed [   LUT_W-1:0] sin_mag;
-  logic signed [   LUT_W-1:0] cos_nxt;
-  logic signed [   LUT_W-1:0] sin_nxt;
+  logic signed [   LUT_W-1:0] cos_next;
+  logic signed [   LUT_W-1:0] sin_next;
 
   // quarter-wave lookup
   assign quadrant = i_idx[LUT_IDX_W-1-:2];
@@ -25,27 +25,27 @@ module bcr_nco_lut
   always_comb begin
     case (quadrant)
       2'd0: begin
-        cos_nxt = cos_mag;
-        sin_nxt = sin_mag;
+        cos_next = cos_mag;
+        sin_next = sin_mag;
       end
       2'd1: begin
-        cos_nxt = -sin_mag;
-        sin_nxt = cos_mag;
+        cos_next = -sin_mag;
+        sin_next = cos_mag;
       end
       2'd2: begin
-        cos_nxt = -cos_mag;
-        sin_nxt = -sin_mag;
+        cos_next = -cos_mag;
+        sin_next = -sin_mag;
       end
       2'd3: begin
-        cos_nxt = sin_mag;
-        sin_nxt = -cos_mag;
+        cos_next = sin_mag;
+        sin_next = -cos_mag;
       end
     endcase
   end
 
   always_ff @(posedge i_clk) begin
-    o_cos <= cos_nxt;
-    o_sin <= sin_nxt;
+    o_cos <= cos_next;
+    o_sin <= sin_next;
   end
 
   // checks

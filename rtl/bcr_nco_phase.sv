@@ -19,8 +19,8 @@ module bcr_nco_phase
 
   localparam int PHASE_W = EST_W;
   localparam int MULTS = GROUP;
-  localparam int MULT_SH = $clog2(MULTS);
-  localparam int BEAT_SH = $clog2(LANES);
+  localparam int MULT_SHIFT = $clog2(MULTS);
+  localparam int BEAT_SHIFT = $clog2(LANES);
 
   typedef logic [PHASE_W-1:0] phase_t;
 
@@ -58,7 +58,7 @@ module bcr_nco_phase
       base_r <= '0;
     end else if (i_valid) begin
       step_r <= step_cur;
-      base_r <= base_cur + (step_cur << BEAT_SH);
+      base_r <= base_cur + (step_cur << BEAT_SHIFT);
     end
   end
 
@@ -93,13 +93,13 @@ module bcr_nco_phase
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      o_theta[lane] <= s1_base_r + (s1_mult_r[lane/MULTS] << MULT_SH) + s1_mult_r[lane%MULTS];
+      o_theta[lane] <= s1_base_r + (s1_mult_r[lane/MULTS] << MULT_SHIFT) + s1_mult_r[lane%MULTS];
     end
   end
 
   // checks
   initial begin
-    assert (LANES >= MULTS && LANES <= MULTS * MULTS && (1 << BEAT_SH) == LANES)
+    assert (LANES >= MULTS && LANES <= MULTS * MULTS && (1 << BEAT_SHIFT) == LANES)
     else
       $error("bcr_nco_phase: LANES must be a power of two from %0d to %0d", MULTS, MULTS * MULTS);
   end
@@ -133,7 +133,7 @@ module bcr_nco_phase
   property p_beat_continuity;
     @(posedge i_clk) disable iff (!i_rst_n)
       o_valid && !o_first && chk_seen_r |->
-        o_theta[0] == chk_theta0_r + (chk_step_prev_r << BEAT_SH);
+        o_theta[0] == chk_theta0_r + (chk_step_prev_r << BEAT_SHIFT);
   endproperty
 
   a_first_lane0 :
