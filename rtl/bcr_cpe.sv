@@ -25,12 +25,14 @@ module bcr_cpe
   localparam int AHEAD = L_MAX + CENTER - GROUP + 1;
   localparam int SPAN = BACK + LANES + AHEAD;
 
-  // pipeline, in cycles from the input
+  // cordic
   localparam int ITERS_PER_STAGE = 2;
+  localparam cpe_atan_t CORDIC_ATAN = cpe_atan_t'(atan_pack(PA_W, CPE_ITERS));
 
   // the negation and the gain of about 1.65 on a vector of up to sqrt(2) full scale
   localparam int VECTOR_W = WSUM_W + 2;
-  localparam cpe_atan_t CORDIC_ATAN = cpe_atan_t'(atan_pack(PA_W, CPE_ITERS));
+
+  // pipeline, in cycles from the input
   localparam int POW_LAT = 2;
   localparam int WSUM_LAT = 2;
   localparam int CORDIC_LAT = 1 + CPE_ITERS / ITERS_PER_STAGE;

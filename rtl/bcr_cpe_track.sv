@@ -17,8 +17,8 @@ module bcr_cpe_track
     output logic [GROUPS-1:0][LUT_IDX_W-1:0] o_index
 );
 
-  localparam int INDEX_SH = TRACK_W - LUT_IDX_W;
-  localparam logic [TRACK_W-1:0] INDEX_ROUND = TRACK_W'(1) << (INDEX_SH - 1);
+  localparam int INDEX_SHIFT = TRACK_W - LUT_IDX_W;
+  localparam logic [TRACK_W-1:0] INDEX_ROUND = TRACK_W'(1) << (INDEX_SHIFT - 1);
   localparam logic signed [PA_W-1:0] SLIP_MAX = PA_W'(SLIP_LIMIT);
   localparam int LEVELS = $clog2(GROUPS);
 
@@ -29,14 +29,14 @@ module bcr_cpe_track
   logic [GROUPS-1:0][PA_W-1:0] step;
   logic [GROUPS-1:0] slip;
 
-  logic a_valid_r;
-  logic a_first_r;
-  logic [GROUPS-1:0][PA_W-1:0] a_step_r;
+  logic step_valid_r;
+  logic step_first_r;
+  logic [GROUPS-1:0][PA_W-1:0] step_r;
 
-  logic b_valid_r;
-  logic b_first_r;
+  logic prefix_valid_r;
+  logic prefix_first_r;
   track_t prefix[LEVELS+1][GROUPS];
-  track_t b_sum_r[GROUPS];
+  track_t prefix_r[GROUPS];
 
   track_t track_r;
   track_t track_base;
@@ -57,27 +57,27 @@ module bcr_cpe_track
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       prev_theta4_r <= '0;
-      a_valid_r     <= 1'b0;
-      a_first_r     <= 1'b0;
+      step_valid_r  <= 1'b0;
+      step_first_r  <= 1'b0;
       o_slip        <= '0;
     end else begin
       if (i_valid) begin
         prev_theta4_r <= i_theta4[GROUPS-1];
       end
-      a_valid_r <= i_valid;
-      a_first_r <= i_valid && i_first;
-      o_slip    <= slip;
+      step_valid_r <= i_valid;
+      step_first_r <= i_valid && i_first;
+      o_slip       <= slip;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    a_step_r <= step;
+    step_r <= step;
   end
 
   // prefix sums of the steps
   always_comb begin
     for (int group = 0; group < GROUPS; group++) begin
-      prefix[0][group] = TRACK_W'($signed(a_step_r[group]));
+      prefix[0][group] = TRACK_W'($signed(step_r[group]));
     end
     for (int level = 0; level < LEVELS; level++) begin
       for (int group = 0; group < GROUPS; group++) begin
@@ -92,34 +92,34 @@ module bcr_cpe_track
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      b_valid_r <= 1'b0;
-      b_first_r <= 1'b0;
+      prefix_valid_r <= 1'b0;
+      prefix_first_r <= 1'b0;
     end else begin
-      b_valid_r <= a_valid_r;
-      b_first_r <= a_first_r;
+      prefix_valid_r <= step_valid_r;
+      prefix_first_r <= step_first_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int group = 0; group < GROUPS; group++) begin
-      b_sum_r[group] <= prefix[LEVELS][group];
+      prefix_r[group] <= prefix[LEVELS][group];
     end
   end
 
   // track update, the only add from beat to beat
-  assign track_base = b_first_r ? '0 : track_r;
+  assign track_base = prefix_first_r ? '0 : track_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       track_r <= '0;
-    end else if (b_valid_r) begin
-      track_r <= track_base + b_sum_r[GROUPS-1];
+    end else if (prefix_valid_r) begin
+      track_r <= track_base + prefix_r[GROUPS-1];
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int group = 0; group < GROUPS; group++) begin
-      o_index[group] <= LUT_IDX_W'((track_base + b_sum_r[group] + INDEX_ROUND) >> INDEX_SH);
+      o_index[group] <= LUT_IDX_W'((track_base + prefix_r[group] + INDEX_ROUND) >> INDEX_SHIFT);
     end
   end
 
@@ -133,77 +133,78 @@ module bcr_cpe_track
     return TRACK_W'($signed(diff));
   endfunction
 
-  theta4_t              chk_theta4_a_r    [GROUPS];
-  theta4_t              chk_theta4_b_r    [GROUPS];
-  logic    [GROUPS-1:0] chk_valid_a_r;
-  logic    [GROUPS-1:0] chk_valid_b_r;
-  track_t               chk_track         [GROUPS];
+  theta4_t              chk_theta4_step_r  [GROUPS];
+  theta4_t              chk_theta4_prefix_r[GROUPS];
+  logic    [GROUPS-1:0] chk_valid_step_r;
+  logic    [GROUPS-1:0] chk_valid_prefix_r;
+  track_t               chk_track          [GROUPS];
   track_t               chk_last_track_r;
   theta4_t              chk_last_theta4_r;
   logic                 chk_seen_r;
   track_t               chk_start;
-  track_t               chk_within        [GROUPS];
+  track_t               chk_within         [GROUPS];
   track_t               chk_across;
 
   always_ff @(posedge i_clk) begin
     for (int group = 0; group < GROUPS; group++) begin
-      chk_theta4_a_r[group] <= i_theta4[group];
-      chk_theta4_b_r[group] <= chk_theta4_a_r[group];
+      chk_theta4_step_r[group]   <= i_theta4[group];
+      chk_theta4_prefix_r[group] <= chk_theta4_step_r[group];
     end
-    chk_valid_a_r <= i_group_valid;
-    chk_valid_b_r <= chk_valid_a_r;
-    if (b_valid_r) begin
+    chk_valid_step_r   <= i_group_valid;
+    chk_valid_prefix_r <= chk_valid_step_r;
+    if (prefix_valid_r) begin
       chk_last_track_r  <= chk_track[GROUPS-1];
-      chk_last_theta4_r <= chk_theta4_b_r[GROUPS-1];
+      chk_last_theta4_r <= chk_theta4_prefix_r[GROUPS-1];
     end
     if (!i_rst_n) begin
       chk_seen_r <= 1'b0;
-    end else if (b_valid_r) begin
+    end else if (prefix_valid_r) begin
       chk_seen_r <= 1'b1;
     end
   end
 
   always_comb begin
     for (int group = 0; group < GROUPS; group++) begin
-      chk_track[group] = track_base + b_sum_r[group];
+      chk_track[group] = track_base + prefix_r[group];
     end
   end
 
   always_comb begin
     chk_within[0] = '0;
     for (int group = 1; group < GROUPS; group++) begin
-      chk_within[group] = chk_valid_b_r[group] ?
-          group_step(chk_theta4_b_r[group], chk_theta4_b_r[group-1]) : '0;
+      chk_within[group] = chk_valid_prefix_r[group] ?
+          group_step(chk_theta4_prefix_r[group], chk_theta4_prefix_r[group-1]) : '0;
     end
   end
 
-  assign chk_start  = TRACK_W'($signed(chk_theta4_b_r[0]));
-  assign chk_across = chk_last_track_r + group_step(chk_theta4_b_r[0], chk_last_theta4_r);
+  assign chk_start  = TRACK_W'($signed(chk_theta4_prefix_r[0]));
+  assign chk_across = chk_last_track_r + group_step(chk_theta4_prefix_r[0], chk_last_theta4_r);
 
   property p_track_start;
-    @(posedge i_clk) disable iff (!i_rst_n) b_valid_r && b_first_r |-> chk_track[0] == chk_start;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      prefix_valid_r && prefix_first_r |-> chk_track[0] == chk_start;
   endproperty
 
   property p_track_across_beats;
     @(posedge i_clk) disable iff (!i_rst_n)
-      b_valid_r && !b_first_r && chk_seen_r |-> chk_track[0] == chk_across;
+      prefix_valid_r && !prefix_first_r && chk_seen_r |-> chk_track[0] == chk_across;
   endproperty
 
   property p_group0_valid;
-    @(posedge i_clk) disable iff (!i_rst_n) b_valid_r |-> chk_valid_b_r[0];
+    @(posedge i_clk) disable iff (!i_rst_n) prefix_valid_r |-> chk_valid_prefix_r[0];
   endproperty
 
-  a_group0_valid :
-  assert property (p_group0_valid);
   a_track_start :
   assert property (p_track_start);
   a_track_across_beats :
   assert property (p_track_across_beats);
+  a_group0_valid :
+  assert property (p_group0_valid);
 
   for (genvar group = 1; group < GROUPS; group++) begin : g_track_check
     a_track_within_beat :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      b_valid_r |-> chk_track[group] == chk_track[group-1] + chk_within[group]);
+      prefix_valid_r |-> chk_track[group] == chk_track[group-1] + chk_within[group]);
   end
 `endif
 

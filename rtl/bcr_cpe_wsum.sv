@@ -13,7 +13,7 @@ module bcr_cpe_wsum
     output logic signed [WSUM_W-1:0] o_neg_im
 );
 
-  localparam int PART_TERMS = (TERMS + PARTS - 1) / PARTS;
+  localparam int PART_TERMS = ceil_div(TERMS, PARTS);
 
   typedef logic signed [WSUM_W-1:0] wsum_t;
 
