@@ -368,12 +368,9 @@ module bcr_top
   end
 
   property p_push_in_order;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    res_push |-> res_push_seq == push_seq_expected_r;
+    @(posedge i_clk) disable iff (!i_rst_n) res_push |-> res_push_seq == push_seq_expected_r;
   endproperty
 
-  a_push_in_order :
-  assert property (p_push_in_order);
   a_no_output_in_reset :
   assert property (p_no_output_in_reset);
   a_result_ready_at_first_beat :
@@ -382,5 +379,7 @@ module bcr_top
   assert property (p_result_seq_matches);
   a_no_seq_error :
   assert property (p_no_seq_error);
+  a_push_in_order :
+  assert property (p_push_in_order);
 
 endmodule
