@@ -32,7 +32,6 @@ package bcr_pkg;
   localparam int SRC_W = 8;
   localparam int SRCS = 1 << SRC_W;
   localparam int LANE_CNT_W = $clog2(LANES + 1);
-  localparam int LANE_IDX_W = $clog2(LANES);
   localparam int SYNC_SPAN = 64;
   localparam int GROUP = 8;
   localparam int GROUPS = LANES / GROUP;
@@ -75,7 +74,7 @@ package bcr_pkg;
   localparam int DELAY_W = $clog2(DELAY_BEATS);
   localparam int TS_W = DELAY_W + 2;
   localparam int SLOTS = 2;
-  localparam int SLOT_W = 1;
+  localparam int SLOT_W = $clog2(SLOTS);
   localparam int CONTEXTS = 2;
 
   // per-burst queues and sequence numbers
@@ -370,7 +369,9 @@ package bcr_pkg;
     longint unsigned sum_sq;
     longint unsigned num;
     sum_sq = longint'(k) * (longint'(k) + 1) * (2 * longint'(k) + 1) / 6;
-    if (sum_sq == 0) return '0;
+    if (sum_sq == 0) begin
+      return '0;
+    end
     num = (64'd1 << CT_FRAC) + sum_sq / 2;
     return CT_W'(num / sum_sq);
   endfunction
