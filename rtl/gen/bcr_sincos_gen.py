@@ -3,10 +3,22 @@
 
 import argparse
 import math
+import re
 from pathlib import Path
 
-LUT_IDX_W = 10
-LUT_AMP = 2047
+RTL = Path(__file__).resolve().parent.parent
+
+
+def package_value(name):
+    match = re.search(rf"localparam int {name} = (\d+);", (RTL / "bcr_pkg.sv").read_text())
+    if not match:
+        raise SystemExit(f"{name} not found in bcr_pkg.sv")
+    return int(match.group(1))
+
+
+# the table shape follows the package
+LUT_IDX_W = package_value("LUT_IDX_W")
+LUT_AMP = package_value("LUT_AMP")
 QUARTER = 1 << (LUT_IDX_W - 2)
 TURN = 1 << LUT_IDX_W
 
@@ -32,7 +44,7 @@ def fold(quarter_cos, quarter_sin, k):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--out", default=str(Path(__file__).resolve().parent.parent / "bcr_sincos_pkg.sv"))
+    parser.add_argument("--out", default=str(RTL / "bcr_sincos_pkg.sv"))
     args = parser.parse_args()
 
     cos_table, sin_table = full_tables()
