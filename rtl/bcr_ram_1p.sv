@@ -17,12 +17,12 @@ module bcr_ram_1p #(
   // tile shape
   localparam int TILE_DEPTH = 256;
   localparam int TILE_WIDTH = 32;
-  localparam int TILE_ADDR_W = 8;
+  localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
   localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
   localparam int COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
   localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int PAD_WIDTH = COLS * TILE_WIDTH;
-  localparam int TILE_ADDR_PAD = ((ADDR_W > TILE_ADDR_W) ? ADDR_W : TILE_ADDR_W) + 1;
+  localparam int ADDR_PAD_W = ((ADDR_W > TILE_ADDR_W) ? ADDR_W : TILE_ADDR_W) + 1;
 
   if (USE_FLOPS) begin : g_flops
     logic [WIDTH-1:0] mem_r[DEPTH];
@@ -39,17 +39,17 @@ module bcr_ram_1p #(
 
     assign o_rdata = rdata_r;
   end else begin : g_tiles
-    logic [TILE_ADDR_PAD-1:0] addr_pad;
-    logic [PAD_WIDTH-1:0] row_rdata[ROWS];
-    logic [PAD_WIDTH-1:0] wdata_pad;
+    logic [ADDR_PAD_W-1:0] addr_pad;
+    logic [ PAD_WIDTH-1:0] row_rdata [ROWS];
+    logic [ PAD_WIDTH-1:0] wdata_pad;
 
-    assign addr_pad  = TILE_ADDR_PAD'(i_addr);
+    assign addr_pad  = ADDR_PAD_W'(i_addr);
     assign wdata_pad = PAD_WIDTH'(i_wdata);
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic row_en;
 
-      assign row_en = i_en && ((addr_pad >> TILE_ADDR_W) == TILE_ADDR_PAD'(row));
+      assign row_en = i_en && ((addr_pad >> TILE_ADDR_W) == ADDR_PAD_W'(row));
 
       for (genvar col = 0; col < COLS; col++) begin : g_col
         fakeram7_256x32 u_tile (
@@ -97,7 +97,6 @@ module bcr_ram_1p #(
 
   a_addr_range :
   assert property (p_addr_range);
-
 `endif
 
 endmodule

@@ -173,7 +173,6 @@ module bcr_ram_1r1w #(
     a_no_bypass :
     assert property (p_no_bypass);
   end
-
 `endif
 
 endmodule
