@@ -379,7 +379,8 @@ module bcr_egress
 
   property p_decision_rotation;
     @(posedge i_clk) disable iff (!i_rst_n)
-        i_dec_valid |-> ((i_dec.found_x || i_dec.rot_x == '0) && (i_dec.found_y || i_dec.rot_y == '0));
+        i_dec_valid |-> ((i_dec.found_x || i_dec.rot_x == '0)
+            && (i_dec.found_y || i_dec.rot_y == '0));
   endproperty
 
   property p_tlast_delivered;
@@ -388,7 +389,8 @@ module bcr_egress
 
   property p_burst_tag;
     @(posedge i_clk) disable iff (!i_rst_n)
-        (o_m_tvalid && out_in_burst_r) |-> ((user_seen.seq == out_seq_r) && (user_seen.src == out_src_r));
+        (o_m_tvalid && out_in_burst_r)
+            |-> ((user_seen.seq == out_seq_r) && (user_seen.src == out_src_r));
   endproperty
 
   property p_full_lanes;

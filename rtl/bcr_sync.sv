@@ -388,7 +388,8 @@ module bcr_sync
 
   property p_absent_rotation;
     @(posedge i_clk) disable iff (!i_rst_n)
-        o_dec_valid |-> ((o_dec.found_x || o_dec.rot_x == '0) && (o_dec.found_y || o_dec.rot_y == '0));
+        o_dec_valid |-> ((o_dec.found_x || o_dec.rot_x == '0)
+            && (o_dec.found_y || o_dec.rot_y == '0));
   endproperty
 
   a_pass_latency :
