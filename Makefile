@@ -10,15 +10,23 @@ UNIT ?=
 PNR_UNITS := bcr_regs bcr_sync bcr_egress bcr_ingress bcr_solve bcr_nco bcr_pow4 bcr_cpe bcr_xcorr
 PNR_L16_UNITS :=
 
-.PHONY: all ci lint lint-unit test elab clean mutants synth coverage formal formal-full pnr header
+.PHONY: all ci lint lint-unit test elab clean mutants synth coverage formal formal-full pnr header model
 
 all: ci
 
-ci: lint header test elab coverage formal mutants
+ci: lint header model test elab coverage formal mutants
 
 # the C register header against the register map of the specification
 header:
 	python3 dv/regs/check_header.py
+
+# the reference model against the float model and the specification, and the
+# generated sine table against its generator
+model:
+	python3 dv/model/selfcheck.py
+	mkdir -p build/model
+	python3 rtl/gen/bcr_sincos_gen.py --out build/model/bcr_sincos_pkg.sv
+	cmp build/model/bcr_sincos_pkg.sv rtl/bcr_sincos_pkg.sv
 
 include tools/flow.mk
 

@@ -27,6 +27,11 @@ CI targets
        tables of the interface specification
      - any difference, a macro that the specification does not name, or a
        header that does not compile
+   * - ``make model``
+     - checks the bit-accurate model against the float model and the
+       specification's tables (``dv/model/selfcheck.py``), and regenerates the
+       sine table package and compares it with the committed one
+     - any failed check, or a package that differs from its generator's output
    * - ``make test``
      - every test of every ``tests.txt`` under ``dv/``, in both simulators,
        with the Verilator builds carrying line, branch and user coverage
