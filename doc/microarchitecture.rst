@@ -273,7 +273,7 @@ Memories
      - implementation
    * - delay line
      - bcr_ingress
-     - 158 x 2,587 (valid, sideband, data)
+     - 2 x 79 x 2,587 (valid, sideband, data)
      - bcr_ram_1r1w, register-file tiles
    * - window store
      - bcr_pow4
@@ -307,6 +307,13 @@ an assertion in the wrapper checks that the two addresses differ. The output of 
 the cycle after a write. The simulation models of the macros are in
 ``dv/models``. The record slots, the job-end queue and the other small
 tables use flops.
+
+The delay line is split into banks of at most 128 words, placed in series,
+whose depths differ by one word at most. Each bank is a ring with its own
+pointers, and the read data of one bank is the write data of the next, so
+every bit runs from one column of tiles to the next with no read multiplexer.
+A word that a bank reads before it has filled after reset is passed on as not
+valid.
 
 Parameters
 ----------

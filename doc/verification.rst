@@ -545,6 +545,10 @@ eight at a time on the shared eight-core machine (load average between 10 and
      - PASS
      - 3
 
+The tasks banks7 and banks9 were added to the CI set after that measurement.
+They were run on their own with sby, not through ``make formal``, and both
+passed in under a second.
+
 The ingress proof in CI is bounded at 16 cycles. Its properties are those of
 the lanes8 task, which is bounded at 18 cycles, so a failure that first shows
 at cycle 17 or 18 is found only by ``make formal-full``, and one that first
@@ -768,7 +772,8 @@ a checker under ``formal/``. The bind files are listed in the test directory's
        ``a_trunc_event``
      - as above
    * - delay line, whose valid and data leave DELAY cycles after they enter
-     - ``delay_line.sby`` delay4, delay5, delay6, delay9 (prove, 8 to 13)
+     - ``delay_line.sby`` delay4, delay5, delay6, delay9, and banks7 and
+       banks9 with banks of at most 4 words in series (prove, 8 to 13)
      - bcr_delay_line_sva ``a_valid``, ``a_data``, bound into bcr_delay_line
      - as above
    * - RAM address range of the delay line's memory

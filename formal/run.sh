@@ -14,6 +14,8 @@ ci_runs=(
   ". formal/ingress/delay_line.sby delay5"
   ". formal/ingress/delay_line.sby delay6"
   ". formal/ingress/delay_line.sby delay9"
+  ". formal/ingress/delay_line.sby banks7"
+  ". formal/ingress/delay_line.sby banks9"
   ". formal/ingress/ingress.sby lanes8_ci"
   ". formal/ingress/ingress.sby cover8"
   ". formal/nco/nco_continuity.sby lanes8"

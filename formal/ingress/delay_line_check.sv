@@ -1,6 +1,7 @@
 module bcr_delay_line_check #(
     parameter int WIDTH = 4,
-    parameter int DELAY = 6
+    parameter int DELAY = 6,
+    parameter int BANK_DEPTH = 128
 ) (
     input logic             i_clk,
     input logic             i_rst_n,
@@ -12,8 +13,9 @@ module bcr_delay_line_check #(
   logic [WIDTH-1:0] out_data;
 
   bcr_delay_line #(
-      .WIDTH(WIDTH),
-      .DELAY(DELAY)
+      .WIDTH     (WIDTH),
+      .DELAY     (DELAY),
+      .BANK_DEPTH(BANK_DEPTH)
   ) u_dut (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
