@@ -22,13 +22,14 @@ export MACRO_PLACE_HALO = 2 2
 # pins in 4 um channels, so they are spaced wider.
 ifeq ($(UNIT),bcr_ingress)
 export MACRO_PLACE_HALO = 6 6
+export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_pins.tcl
 endif
 export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan
-# The delay line, window store and CPE delay are walls of macros with whole
-# beats on their pins, so those units get more room to route around them.
-ifneq ($(filter $(UNIT),bcr_ingress bcr_pow4 bcr_cpe),)
+# The window store and CPE delay are walls of macros with whole beats on
+# their pins, so those units get more room to route around them.
+ifneq ($(filter $(UNIT),bcr_pow4 bcr_cpe),)
 export CORE_UTILIZATION ?= 25
 else
 export CORE_UTILIZATION ?= 40
@@ -42,6 +43,11 @@ export PLACE_DENSITY ?= 0.60
 # track there left spacing faults at the die edge.
 ifneq ($(UNIT),bcr_ingress)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
+# hold repair of the block's input stream
+ifeq ($(UNIT),bcr_ingress)
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))input_hold.tcl
 endif
 
 export POST_FINAL_REPORT_TCL = $(UNIT_REPORT_TCL)
