@@ -18,8 +18,10 @@ export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(ma
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
-# The 82 register-file macros of the delay line left too few tracks for their
-# pins in 4 um channels, so they are spaced wider.
+# The router put vias on M4 pins of the delay-line macros wherever an M5
+# track crossed them, against the macros' own rails. The macros are moved off
+# those tracks after placement and keep the wider halo that their layout was
+# measured with.
 ifeq ($(UNIT),bcr_ingress)
 export MACRO_PLACE_HALO = 6 6
 export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_pins.tcl
