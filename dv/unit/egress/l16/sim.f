@@ -1,7 +1,2 @@
 +define+BCR_LANES=16
-rtl/bcr_pkg.sv
--f dv/models/models.f
-rtl/bcr_ram_1r1w.sv
-rtl/bcr_egress_slots.sv
-rtl/bcr_egress.sv
-dv/unit/egress/tb.sv
+-f dv/unit/egress/sim.f

@@ -1,5 +1,2 @@
 +define+BCR_LANES=16
-rtl/bcr_pkg.sv
-rtl/bcr_sync_corr.sv
-rtl/bcr_sync.sv
-dv/unit/sync/tb.sv
+-f dv/unit/sync/sim.f
