@@ -14,15 +14,7 @@ module fakeregfile_64x64 (
       .WORDS(64),
       .BITS (64)
   ) u_model (
-      .rclk     (rclk),
-      .wclk     (wclk),
-      .ren_in   (ren_in),
-      .wen_in   (wen_in),
-      .raddr_in (raddr_in),
-      .waddr_in (waddr_in),
-      .wdata_in (wdata_in),
-      .wmask_in (wmask_in),
-      .rdata_out(rdata_out)
+      .*
   );
 
 endmodule
