@@ -12,8 +12,7 @@ module ram_1r1w_bench #(
     output int          o_errors
 );
 
-  localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam int ERRORS_SHOWN = 8;
+  `include "ram_bench.svh"
 
   logic              we;
   logic [ADDR_W-1:0] waddr;
@@ -35,35 +34,8 @@ module ram_1r1w_bench #(
       .o_rdata(rdata)
   );
 
-  // reference
-  logic        [ WIDTH-1:0] ref_mem      [DEPTH];
-  bit                       ref_written  [DEPTH];
-  logic        [ WIDTH-1:0] expect_data;
-  bit                       expect_valid;
-  bit                       expect_same;
-  bit                       collide;
-  logic        [ADDR_W-1:0] raddr_last;
-  string                    expect_note;
-  int unsigned              state;
-
-  function automatic int unsigned next_random();
-    state ^= state << 13;
-    state ^= state >> 17;
-    state ^= state << 5;
-    return state;
-  endfunction
-
-  function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH+31:0] word;
-    for (int bit_index = 0; bit_index < WIDTH; bit_index += 32) begin
-      word[bit_index+:32] = next_random();
-    end
-    return word[WIDTH-1:0];
-  endfunction
-
-  function automatic logic [ADDR_W-1:0] random_addr();
-    return ADDR_W'(next_random() % DEPTH);
-  endfunction
+  bit                collide;
+  logic [ADDR_W-1:0] raddr_last;
 
   initial begin
     we = 1'b0;
@@ -71,36 +43,16 @@ module ram_1r1w_bench #(
     waddr = '0;
     raddr = '0;
     wdata = '0;
-    o_done = 1'b0;
-    o_checks = 0;
-    o_same = 0;
-    o_errors = 0;
-    expect_valid = 1'b0;
-    expect_same = 1'b0;
     raddr_last = '0;
-    for (int addr = 0; addr < DEPTH; addr++) begin
-      ref_written[addr] = 1'b0;
-    end
+    clear_reference();
 
     @(posedge i_start);
-    state = i_seed ^ 32'h9e37_79b9;
-    if (state == 0) state = 1;
+    seed_random(32'h9e37_79b9);
 
     for (int cycle = 0; cycle < i_cycles; cycle++) begin
       @(negedge i_clk);
 
-      // compare the read launched last cycle
-      if (expect_valid) begin
-        o_checks++;
-        if (expect_same) o_same++;
-        if (rdata !== expect_data) begin
-          o_errors++;
-          if (o_errors <= ERRORS_SHOWN) begin
-            $display("mismatch %0dx%0d cycle %0d %s: expected %h, seen %h", DEPTH, WIDTH, cycle,
-                     expect_note, expect_data, rdata);
-          end
-        end
-      end
+      check_read(cycle, rdata);
 
       // stimulus
       we = (next_random() % 4) != 0;

@@ -1,3 +1,4 @@
++incdir+dv/unit/ram
 -f dv/models/models.f
 rtl/bcr_ram_1r1w.sv
 rtl/bcr_ram_1p.sv
