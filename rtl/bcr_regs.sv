@@ -183,11 +183,7 @@ module bcr_regs
           writable = 1'b1;
           value_ok = (i_pwdata & ~SYNC_CFG_MASK) == '0;
         end
-        A_STATUS: begin
-          writable = 1'b1;
-          value_ok = (i_pwdata & ~STATUS_MASK) == '0;
-        end
-        A_IRQ_EN: begin
+        A_STATUS, A_IRQ_EN: begin
           writable = 1'b1;
           value_ok = (i_pwdata & ~STATUS_MASK) == '0;
         end
