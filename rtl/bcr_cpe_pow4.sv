@@ -10,32 +10,8 @@ module bcr_cpe_pow4
   localparam int Z_PROD_W = 2 * SQ_W + 2;
   localparam logic signed [SQ_PROD_W-1:0] SQ_ROUND = SQ_PROD_W'(1 << (SQ_SHIFT - 1));
   localparam logic signed [Z_PROD_W-1:0] Z_ROUND = Z_PROD_W'(1 << (Z_SHIFT - 1));
-  localparam logic signed [SQ_PROD_W-1:0] SQ_MAX = SQ_PROD_W'((1 << (SQ_W - 1)) - 1);
-  localparam logic signed [SQ_PROD_W-1:0] SQ_MIN = -SQ_PROD_W'(1 << (SQ_W - 1));
-  localparam logic signed [Z_PROD_W-1:0] Z_MAX = Z_PROD_W'((1 << (Z_W - 1)) - 1);
-  localparam logic signed [Z_PROD_W-1:0] Z_MIN = -Z_PROD_W'(1 << (Z_W - 1));
 
   typedef logic signed [SQ_W-1:0] sq_t;
-
-  function automatic sq_t saturate_sq(input logic signed [SQ_PROD_W-1:0] value);
-    if (value > SQ_MAX) begin
-      return sq_t'(SQ_MAX);
-    end
-    if (value < SQ_MIN) begin
-      return sq_t'(SQ_MIN);
-    end
-    return sq_t'(value);
-  endfunction
-
-  function automatic z_t saturate_z(input logic signed [Z_PROD_W-1:0] value);
-    if (value > Z_MAX) begin
-      return z_t'(Z_MAX);
-    end
-    if (value < Z_MIN) begin
-      return z_t'(Z_MIN);
-    end
-    return z_t'(value);
-  endfunction
 
   logic signed [SQ_PROD_W-1:0] a;
   logic signed [SQ_PROD_W-1:0] b;
@@ -55,8 +31,8 @@ module bcr_cpe_pow4
   assign sq_im = (((a * b) <<< 1) + SQ_ROUND) >>> SQ_SHIFT;
 
   always_ff @(posedge i_clk) begin
-    u_re_r <= saturate_sq(sq_re);
-    u_im_r <= saturate_sq(sq_im);
+    u_re_r <= sq_t'(saturate(longint'(sq_re), SQ_W));
+    u_im_r <= sq_t'(saturate(longint'(sq_im), SQ_W));
   end
 
   // second squaring
@@ -66,8 +42,8 @@ module bcr_cpe_pow4
   assign z_im = (((u_re * u_im) <<< 1) + Z_ROUND) >>> Z_SHIFT;
 
   always_ff @(posedge i_clk) begin
-    o_z.i <= saturate_z(z_re);
-    o_z.q <= saturate_z(z_im);
+    o_z.i <= z_t'(saturate(longint'(z_re), Z_W));
+    o_z.q <= z_t'(saturate(longint'(z_im), Z_W));
   end
 
 endmodule

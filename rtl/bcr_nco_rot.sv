@@ -11,18 +11,6 @@ module bcr_nco_rot
   localparam int TERM_W = SYM_W + LUT_W;
   localparam int SUM_W = TERM_W + 1;
   localparam logic signed [SUM_W-1:0] ROUND = SUM_W'(1 << (ROT_SHIFT - 1));
-  localparam logic signed [SUM_W-1:0] OUT_MAX = SUM_W'(SYM_MAX);
-  localparam logic signed [SUM_W-1:0] OUT_MIN = SUM_W'(SYM_MIN);
-
-  function automatic sym_t saturate(input logic signed [SUM_W-1:0] value);
-    if (value > OUT_MAX) begin
-      return sym_t'(OUT_MAX);
-    end
-    if (value < OUT_MIN) begin
-      return sym_t'(OUT_MIN);
-    end
-    return sym_t'(value);
-  endfunction
 
   logic signed [TERM_W-1:0] re;
   logic signed [TERM_W-1:0] im;
@@ -53,8 +41,8 @@ module bcr_nco_rot
   assign im_sum = SUM_W'(im_cos_r) - SUM_W'(re_sin_r) + ROUND;
 
   always_ff @(posedge i_clk) begin
-    o_sym.i <= saturate(re_sum >>> ROT_SHIFT);
-    o_sym.q <= saturate(im_sum >>> ROT_SHIFT);
+    o_sym.i <= sym_t'(saturate(longint'(re_sum) >>> ROT_SHIFT, SYM_W));
+    o_sym.q <= sym_t'(saturate(longint'(im_sum) >>> ROT_SHIFT, SYM_W));
   end
 
 endmodule

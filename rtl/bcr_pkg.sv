@@ -25,6 +25,19 @@ package bcr_pkg;
     return (a + b - 1) / b;
   endfunction
 
+  // value clamped to the range of a signed number of width bits
+  function automatic longint saturate(input longint value, input int width);
+    longint high;
+    high = (longint'(1) << (width - 1)) - 1;
+    if (value > high) begin
+      return high;
+    end
+    if (value < -high - 1) begin
+      return -high - 1;
+    end
+    return value;
+  endfunction
+
   // symbols and framing
   localparam int SYM_W = 10;
   localparam int SYM_MAX = (1 << (SYM_W - 1)) - 1;
