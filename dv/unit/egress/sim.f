@@ -1,3 +1,4 @@
++incdir+dv/unit
 rtl/bcr_pkg.sv
 -f dv/models/models.f
 rtl/bcr_ram_1r1w.sv

@@ -136,20 +136,7 @@ module tb;
   logic    [            2:0] cur_events;
   logic                      cur_keep;
 
-  function automatic int pick(input int low, input int high);
-    if (high <= low) return low;
-    return low + int'($urandom_range(0, high - low));
-  endfunction
-
-  function automatic void fail(input string message);
-    errors++;
-    $display("FAIL %s cycle %0d: %s", name, now, message);
-  endfunction
-
-  function automatic void check(input logic ok, input string message);
-    checks++;
-    if (!ok) fail(message);
-  endfunction
+  `include "unit_checks.svh"
 
   // rotation model: j^rot, with -512 negated to 511
   function automatic sym_t neg_sat(input sym_t value);

@@ -1,3 +1,4 @@
++incdir+dv/unit
 rtl/bcr_pkg.sv
 rtl/bcr_sync_corr.sv
 rtl/bcr_sync.sv

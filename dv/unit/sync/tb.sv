@@ -121,20 +121,7 @@ module tb;
   sym_t                   word_i         [        2] [SYNC_SPAN];
   sym_t                   word_q         [        2] [SYNC_SPAN];
 
-  function automatic int pick(input int low, input int high);
-    if (high <= low) return low;
-    return low + int'($urandom_range(0, high - low));
-  endfunction
-
-  function automatic void fail(input string message);
-    errors++;
-    $display("FAIL %s cycle %0d: %s", name, now, message);
-  endfunction
-
-  function automatic void check(input logic ok, input string message);
-    checks++;
-    if (!ok) fail(message);
-  endfunction
+  `include "unit_checks.svh"
 
   function automatic sym_t clip(input int value);
     if (value > SYM_MAX) return sym_t'(SYM_MAX);
