@@ -314,6 +314,20 @@ module tb;
     in_side  <= side;
   endtask
 
+  // the next beat of the current burst, then the gap after its last beat
+  task automatic send_beat();
+    current_of_input = current;
+    input_index = beat_index;
+    drive_beat();
+    beat_index++;
+    if (beat_index == bursts[current].length) begin
+      gap_left = pick(gap_min, gap_max);
+      if (bursts[current].length + gap_left < START_SPACING) begin
+        gap_left = START_SPACING - bursts[current].length;
+      end
+    end
+  endtask
+
   // input model, one cycle
   task automatic model_input();
     int free;
@@ -516,16 +530,7 @@ module tb;
     in_valid <= 1'b0;
     current_of_input = -1;
     if (current >= 0 && beat_index < bursts[current].length) begin
-      current_of_input = current;
-      input_index = beat_index;
-      drive_beat();
-      beat_index++;
-      if (beat_index == bursts[current].length) begin
-        gap_left = pick(gap_min, gap_max);
-        if (bursts[current].length + gap_left < START_SPACING) begin
-          gap_left = START_SPACING - bursts[current].length;
-        end
-      end
+      send_beat();
     end else if (gap_left > 0) begin
       gap_left--;
     end else if (started < burst_total) begin
@@ -533,16 +538,7 @@ module tb;
       started++;
       current = bursts.size() - 1;
       beat_index = 0;
-      current_of_input = current;
-      input_index = 0;
-      drive_beat();
-      beat_index++;
-      if (beat_index == bursts[current].length) begin
-        gap_left = pick(gap_min, gap_max);
-        if (bursts[current].length + gap_left < START_SPACING) begin
-          gap_left = START_SPACING - bursts[current].length;
-        end
-      end
+      send_beat();
     end
 
     // decisions
