@@ -136,20 +136,7 @@ module tb;
   logic    [            2:0] cur_events;
   logic                      cur_keep;
 
-  function automatic int pick(input int low, input int high);
-    if (high <= low) return low;
-    return low + int'($urandom_range(0, high - low));
-  endfunction
-
-  function automatic void fail(input string message);
-    errors++;
-    $display("FAIL %s cycle %0d: %s", name, now, message);
-  endfunction
-
-  function automatic void check(input logic ok, input string message);
-    checks++;
-    if (!ok) fail(message);
-  endfunction
+  `include "unit_checks.svh"
 
   // rotation model: j^rot, with -512 negated to 511
   function automatic sym_t neg_sat(input sym_t value);
@@ -325,6 +312,20 @@ module tb;
     in_valid <= 1'b1;
     in_data  <= random_beat();
     in_side  <= side;
+  endtask
+
+  // the next beat of the current burst, then the gap after its last beat
+  task automatic send_beat();
+    current_of_input = current;
+    input_index = beat_index;
+    drive_beat();
+    beat_index++;
+    if (beat_index == bursts[current].length) begin
+      gap_left = pick(gap_min, gap_max);
+      if (bursts[current].length + gap_left < START_SPACING) begin
+        gap_left = START_SPACING - bursts[current].length;
+      end
+    end
   endtask
 
   // input model, one cycle
@@ -529,16 +530,7 @@ module tb;
     in_valid <= 1'b0;
     current_of_input = -1;
     if (current >= 0 && beat_index < bursts[current].length) begin
-      current_of_input = current;
-      input_index = beat_index;
-      drive_beat();
-      beat_index++;
-      if (beat_index == bursts[current].length) begin
-        gap_left = pick(gap_min, gap_max);
-        if (bursts[current].length + gap_left < START_SPACING) begin
-          gap_left = START_SPACING - bursts[current].length;
-        end
-      end
+      send_beat();
     end else if (gap_left > 0) begin
       gap_left--;
     end else if (started < burst_total) begin
@@ -546,16 +538,7 @@ module tb;
       started++;
       current = bursts.size() - 1;
       beat_index = 0;
-      current_of_input = current;
-      input_index = 0;
-      drive_beat();
-      beat_index++;
-      if (beat_index == bursts[current].length) begin
-        gap_left = pick(gap_min, gap_max);
-        if (bursts[current].length + gap_left < START_SPACING) begin
-          gap_left = START_SPACING - bursts[current].length;
-        end
-      end
+      send_beat();
     end
 
     // decisions
