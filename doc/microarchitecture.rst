@@ -197,6 +197,14 @@ because the pass pipeline carries everything the job still needs. A waiting
 job in bcr_xcorr is dropped as soon as starting it would miss its deadline,
 so its slot frees early.
 
+bcr_solve tells bcr_xcorr whether a job may start (``o_ctx_free``, a free
+context and room in the done queue) from a register. A job that bcr_xcorr
+starts reaches bcr_solve in the next cycle, and bcr_xcorr never starts in two
+cycles in a row, so the flag is formed from the state that bcr_solve will
+have in the next cycle, which already holds the job of this cycle. It is the
+same flag that the state of each cycle gives, a cycle early, so no start is
+held back.
+
 Unit boundary timing
 --------------------
 
@@ -228,9 +236,8 @@ period.
 A path through a unit has no register between its input and output port,
 which leaves no time inside the unit under the plain budget. These ports get
 the later figure, which gives the crossing unit 417 ps and the receiving unit
-what is left of the period. Note that ``i_ctx_free`` of bcr_xcorr reaches its
-read outputs, so two such crossings follow each other there and no split of
-the period between three units is given. That path must be registered.
+what is left of the period. The receiving units end these paths in
+registers, so no path crosses two units.
 
 .. list-table::
    :header-rows: 1
@@ -243,10 +250,6 @@ the period between three units is given. That path must be registered.
      - ``o_res_pop``
      - ``i_valid``, ``i_res_valid``
      - bcr_solve (``i_res_pop``)
-   * - bcr_solve
-     - ``o_ctx_free``
-     - ``i_job_valid``
-     - bcr_xcorr (``i_ctx_free``)
    * - bcr_xcorr
      - ``o_rd_en``, ``o_rd_slot``, ``o_rd_beat``
      - ``i_z_side``, ``i_ctx_free``

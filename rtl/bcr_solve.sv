@@ -105,10 +105,13 @@ module bcr_solve
   // carries all a job needs from then on. Its estimate waits in the done queue, and jobs_open_r
   // keeps the number of jobs between start and push within the depth of that queue.
   logic       [ CONTEXTS-1:0] ctx_valid_r;
+  logic       [ CONTEXTS-1:0] ctx_valid_nxt;
   logic       [    SEQ_W-1:0] ctx_seq_r      [CONTEXTS];
   logic       [      M_W-1:0] ctx_m_r        [CONTEXTS];
   logic       [   PASS_W-1:0] ctx_pass_r     [CONTEXTS];
   logic       [  JOB_PTR_W:0] jobs_open_r;
+  logic       [  JOB_PTR_W:0] jobs_open_nxt;
+  logic                       ctx_free_r;
   logic       [ CONTEXTS-1:0] lag_hit;
   logic       [ CONTEXTS-1:0] end_hit;
   logic       [CTX_IDX_W-1:0] lag_ctx;
@@ -160,17 +163,22 @@ module bcr_solve
     lag_meta.b_used = (M_W + 1)'({i_lag.pass, 1'b0}) <= (M_W + 1)'(ctx_m_r[lag_ctx]);
   end
 
+  always_comb begin
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      ctx_valid_nxt[ctx] = ctx_valid_r[ctx];
+      if (i_job_valid && (int'(job_ctx) == ctx)) begin
+        ctx_valid_nxt[ctx] = 1'b1;
+      end else if ((lag_valid && lag_hit[ctx] && lag_meta.last) || end_hit[ctx]) begin
+        ctx_valid_nxt[ctx] = 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ctx_valid_r <= '0;
     end else begin
-      for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
-        if (i_job_valid && (int'(job_ctx) == ctx)) begin
-          ctx_valid_r[ctx] <= 1'b1;
-        end else if ((lag_valid && lag_hit[ctx] && lag_meta.last) || end_hit[ctx]) begin
-          ctx_valid_r[ctx] <= 1'b0;
-        end
-      end
+      ctx_valid_r <= ctx_valid_nxt;
     end
   end
 
@@ -187,18 +195,30 @@ module bcr_solve
   end
 
   // jobs from their start until the head takes their estimate
+  assign jobs_open_nxt = jobs_open_r + (JOB_PTR_W + 1)'(i_job_valid)
+      - (JOB_PTR_W + 1)'(end_hit != '0) - (JOB_PTR_W + 1)'(done_pop);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       jobs_open_r <= '0;
     end else begin
-      jobs_open_r <= jobs_open_r + (JOB_PTR_W + 1)'(i_job_valid)
-          - (JOB_PTR_W + 1)'(end_hit != '0) - (JOB_PTR_W + 1)'(done_pop);
+      jobs_open_r <= jobs_open_nxt;
     end
   end
 
-  // a start in this cycle counts already, so a start decided now never overbooks
-  assign o_ctx_free = (ctx_free_count > (CTX_IDX_W + 1)'(i_job_valid))
-      && ((JOB_PTR_W + 2)'(jobs_open_r) + (JOB_PTR_W + 2)'(i_job_valid) < (JOB_PTR_W + 2)'(JOBS_MAX));
+  // The flag of a cycle is formed a cycle ahead from the state of that cycle, which already
+  // counts the job that arrives in the cycle before, and leaves from a register. A job started
+  // with it arrives in the next cycle, and as bcr_xcorr never starts in two cycles in a row, no
+  // job arrives in between to take the context or the place in the done queue that it found.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctx_free_r <= 1'b1;
+    end else begin
+      ctx_free_r <= (ctx_valid_nxt != '1) && (int'(jobs_open_nxt) < JOBS_MAX);
+    end
+  end
+
+  assign o_ctx_free = ctx_free_r;
 
   // lag pairs to estimates
   logic  pass_done_valid;
@@ -533,6 +553,17 @@ module bcr_solve
     i_job_valid |-> (ctx_free_count != '0) && (int'(jobs_open_r) < JOBS_MAX);
   endproperty
 
+  // o_ctx_free relies on jobs that never arrive in two cycles in a row
+  property p_jobs_apart;
+    @(posedge i_clk) disable iff (!i_rst_n) i_job_valid |=> !i_job_valid;
+  endproperty
+
+  // the flag is the free state of this cycle, so no start is held back
+  property p_ctx_free_now;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_ctx_free == ((ctx_free_count != '0) && (int'(jobs_open_r) < JOBS_MAX));
+  endproperty
+
   property p_job_new;
     @(posedge i_clk) disable iff (!i_rst_n) i_job_valid |-> !job_seq_open;
   endproperty
@@ -603,6 +634,10 @@ module bcr_solve
   assert property (p_result_order);
   a_job_has_context :
   assert property (p_job_has_context);
+  a_jobs_apart :
+  assert property (p_jobs_apart);
+  a_ctx_free_now :
+  assert property (p_ctx_free_now);
   a_job_new :
   assert property (p_job_new);
   a_lag_context :
