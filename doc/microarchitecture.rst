@@ -80,6 +80,23 @@ powers when the job can start at the burst's first beat. Later passes read
 the window store back to back. The six-cycle floor is the time the solver
 needs per pass to update its slope.
 
+A beat read from the window store reaches the MACs two cycles after the read,
+through the RAM's read register and the read-data register at the output of
+bcr_pow4, so bcr_xcorr reads two cycles ahead of the MACs. The end of a pass
+on the arriving fourth powers is known only in its last cycle, so a job that
+starts on arrival and has more passes reads its window's first beat in the
+cycle after its start. No other read follows before the pass ends, the read
+data holds that beat, and the second pass takes it in the cycle after the
+first pass ends while its second beat is read. That read, in the last cycle of
+the pass, is the only one that an input decides (the window's last beat at
+``i_z_side``), and it goes out even when the window turns out short. Every
+other read and every read address come from registers.
+
+A waiting job is never ready while a pass on the arriving fourth powers runs,
+because its window follows that window and is at least four beats long. It
+starts once the running job has no read left, so its first operand follows
+the job before it without a gap.
+
 .. list-table::
    :header-rows: 1
 
@@ -124,11 +141,11 @@ MACs, ``t_first + DELAY_BEATS - 18 - ceil(M/2) * max(N/LANES, 6)``. The
 result is in the queue 18 cycles after the last operand, so a job at its limit
 has its result there one cycle before the first beat reaches bcr_nco. A job
 that starts on arrival takes its first operand in its start cycle, four cycles
-after the first beat. A stored job starts one cycle ahead of its first operand,
-which is read from the window store, and its slot therefore keeps a limit one
-cycle earlier. A job that starts on arrival is at least 10 cycles inside its
-limit in every build, because the delay line's 32 cycles of margin exceed the
-22 of the front and back ends.
+after the first beat. A stored job starts two cycles ahead of its first
+operand, which is read from the window store, and its slot therefore keeps a
+limit two cycles earlier. A job that starts on arrival is at least 10 cycles
+inside its limit in every build, because the delay line's 32 cycles of margin
+exceed the 22 of the front and back ends.
 
 Pipelines
 ---------
@@ -144,9 +161,11 @@ Pipelines
      - input register with the framing decision, look-ahead register that
        decides the last beat, RAM of DELAY_BEATS - 2 words
    * - bcr_pow4
-     - 2 to the fourth powers, 3 more for C(0)
+     - 2 to the fourth powers, 3 more for C(0), 2 from a window-store read
+       to its data
      - first squaring, second squaring with the window-store write, two
-       reduction stages and the C(0) accumulator
+       reduction stages and the C(0) accumulator; the RAM's read register
+       and a read-data register at the unit output
    * - bcr_xcorr
      - 4 from a pass's last operand to its lag pair
      - lag selection and partial products with nine compressor levels, six
@@ -203,7 +222,9 @@ starts reaches bcr_solve in the next cycle, and bcr_xcorr never starts in two
 cycles in a row, so the flag is formed from the state that bcr_solve will
 have in the next cycle, which already holds the job of this cycle. It is the
 same flag that the state of each cycle gives, a cycle early, so no start is
-held back.
+held back. In bcr_xcorr the flag decides only registers: a stored job's first
+read goes out whether a context is free or not, and its data is not used when
+the job does not start.
 
 Unit boundary timing
 --------------------
@@ -251,9 +272,9 @@ registers, so no path crosses two units.
      - ``i_valid``, ``i_res_valid``
      - bcr_solve (``i_res_pop``)
    * - bcr_xcorr
-     - ``o_rd_en``, ``o_rd_slot``, ``o_rd_beat``
-     - ``i_z_side``, ``i_ctx_free``
-     - bcr_pow4 (``i_rd_en``, ``i_rd_slot``, ``i_rd_beat``)
+     - ``o_rd_en``
+     - ``i_z_side``
+     - bcr_pow4 (``i_rd_en``)
    * - bcr_regs
      - ``o_tbl_req``, ``o_tbl``, ``o_tbl_clear``
      - APB inputs

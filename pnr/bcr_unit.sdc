@@ -24,7 +24,7 @@ set through_max 834
 
 # ports on a path that crosses a unit without a register
 set through_patterns {
-    o_res_pop i_res_pop o_rd_en i_rd_en o_rd_slot* i_rd_slot* o_rd_beat* i_rd_beat*
+    o_res_pop i_res_pop o_rd_en i_rd_en
     o_tbl_req i_tbl_req o_tbl[*] i_tbl[*] o_tbl_clear i_tbl_clear
 }
 

@@ -216,6 +216,9 @@ module bcr_pow4
   assign o_z_side  = z_side_r;
 
   // window store
+  zbeat_t store_rdata;
+  zbeat_t rd_data_r;
+
   bcr_ram_1r1w #(
       .WIDTH (ZBEAT_W),
       .DEPTH (STORE_DEPTH),
@@ -227,8 +230,16 @@ module bcr_pow4
       .i_wdata(z_r),
       .i_re   (i_rd_en),
       .i_raddr(STORE_RAM_ADDR_W'({i_rd_slot, i_rd_beat})),
-      .o_rdata(o_rd_data)
+      .o_rdata(store_rdata)
   );
+
+  // The read data leaves the unit from a register, two cycles after the read, and holds until
+  // the data of the next read follows it, as the RAM's own does.
+  always_ff @(posedge i_clk) begin
+    rd_data_r <= store_rdata;
+  end
+
+  assign o_rd_data = rd_data_r;
 
   // energy rows
   logic [C0_ROWS-1:0][C0_W-1:0] c0_rows;

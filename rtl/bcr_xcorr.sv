@@ -69,7 +69,12 @@ module bcr_xcorr
     return slack[TS_W-1];
   endfunction
 
-  // slot state
+  // late in the next cycle, as the time base counts every cycle
+  function automatic logic late_next(input logic [TS_W-1:0] limit, input logic [TS_W-1:0] now);
+    return is_late(limit - 1'b1, now);
+  endfunction
+
+  // slot state; late_r holds whether a job's deadline is past, a cycle ahead
   logic   [ SLOTS-1:0] busy_r;
   logic   [ SLOTS-1:0] open_r;
   logic   [ SLOTS-1:0] full_r;
@@ -94,6 +99,8 @@ module bcr_xcorr
   logic   [LANE_CNT_W-1:0] z_lanes;
   logic   [    SYMS_W-1:0] z_symbols;
   logic   [       M_W-1:0] z_m;
+  logic   [      TS_W-1:0] z_limit;
+  logic   [      TS_W-1:0] z_store_limit;
 
   assign z_slot = i_z_side.slot;
   assign z_first = i_z_valid && i_z_side.first;
@@ -104,8 +111,13 @@ module bcr_xcorr
   assign z_symbols = (SYMS_W'(z_beat) << LANE_SHIFT) + SYMS_W'(z_lanes);
   assign z_m = i_z_side.first ? i_z_side.cfg.m : slot_m_r[z_slot];
   assign z_short = z_last && ((int'(z_symbols) < N_MIN) || (z_symbols <= SYMS_W'({z_m, 1'b0})));
+  assign z_limit = job_limit(i_z_side.t_first, i_z_side.cfg.n, i_z_side.cfg.m);
 
-  // running job: the op of this cycle (live) or of the next cycle (store)
+  // A stored job's first operand reaches the MACs two cycles after it starts, so its limit is two
+  // cycles earlier than that of a job started on arrival.
+  assign z_store_limit = z_limit - TS_W'(2);
+
+  // running job: the op of this cycle (live) or the op whose read goes out in this cycle (store)
   logic                      run_r;
   logic                      run_live_r;
   logic                      run_done_r;
@@ -118,7 +130,12 @@ module bcr_xcorr
   logic     [       M_W-1:0] run_m_r;
   logic     [     END_W-1:0] run_end_r;
 
-  // op of this cycle issued from the store sequence
+  // store op whose read data is on its way, and the store op at the MACs in this cycle
+  logic                      pend_store_r;
+  logic                      pend_rd_r;
+  logic                      pend_first_r;
+  logic                      pend_end_r;
+  op_tag_t                   pend_tag_r;
   logic                      op_store_r;
   logic                      op_rd_r;
   logic                      op_first_r;
@@ -140,25 +157,31 @@ module bcr_xcorr
 
   // start, drop and the idle cycles
   logic              idle_now;
-  logic              idle_next;
   logic              live_start;
   logic [SLOT_W-1:0] cand;
   logic              cand_ready;
   logic              cand_late;
+  logic              cand_go;
   logic              drop;
   logic              store_start;
 
-  assign idle_now = !op_store_r && !run_live_r;
+  assign idle_now = !op_store_r && !pend_store_r && !run_r;
 
   assign live_start = z_first && !z_short && idle_now && (wait_r == '0) && i_ctx_free && !is_late(
-      job_limit(i_z_side.t_first, i_z_side.cfg.n, i_z_side.cfg.m), i_now
+      z_limit, i_now
   );
 
   assign cand = wait_r[older_r] ? older_r : ~older_r;
   assign cand_ready = wait_r[cand] && full_r[cand];
-  assign cand_late = late_r[cand] || is_late(slot_limit_r[cand], i_now);
+  assign cand_late = late_r[cand];
   assign drop = cand_ready && cand_late;
-  assign store_start = cand_ready && !cand_late && idle_next && i_ctx_free;
+
+  // A waiting job is never ready during a live pass, because its window follows the live one, so
+  // it starts once the running job has no read left. Its first read goes out whether a solver
+  // context is free or not, so that i_ctx_free reaches no output, and without the start its data
+  // is not used.
+  assign cand_go = cand_ready && !cand_late && !run_r;
+  assign store_start = cand_go && i_ctx_free;
 
   // live first pass
   logic   live_op;
@@ -182,9 +205,7 @@ module bcr_xcorr
   assign live_finish = live_end && (run_passes_r == PASS_W'(1));
   assign live_to_store = live_end && (run_passes_r != PASS_W'(1));
 
-  assign idle_next = !(run_r && !run_live_r) && !(run_live_r && !live_finish);
-
-  // store op issue for the next cycle
+  // store op whose read goes out in this cycle, when it is taken
   logic                iss_valid;
   logic   [PASS_W-1:0] iss_pass;
   idx_t                iss_idx;
@@ -201,7 +222,7 @@ module bcr_xcorr
   logic                iss_last_read;
 
   always_comb begin
-    iss_valid   = run_r && !run_live_r;
+    iss_valid   = (run_r && !run_live_r) || store_start || live_to_store;
     iss_pass    = run_pass_r;
     iss_idx     = run_idx_r;
     iss_beats   = run_beats_r;
@@ -210,8 +231,7 @@ module bcr_xcorr
     iss_seq     = run_seq_r;
     iss_m       = run_m_r;
     iss_end_idx = run_end_r;
-    if (store_start) begin
-      iss_valid   = 1'b1;
+    if (cand_go) begin
       iss_pass    = PASS_W'(1);
       iss_idx     = '0;
       iss_beats   = slot_beats_r[cand];
@@ -221,23 +241,49 @@ module bcr_xcorr
       iss_m       = slot_m_r[cand];
       iss_end_idx = slot_end_r[cand];
     end else if (live_to_store) begin
-      iss_valid = 1'b1;
+      // the second op of the pass, as the first takes the beat read ahead
       iss_pass  = PASS_W'(2);
-      iss_idx   = '0;
+      iss_idx   = IDX_W'(1);
       iss_beats = live_beats;
     end
   end
 
-  assign iss_rd = iss_valid && (BEATS_W'(iss_idx) < iss_beats);
+  assign iss_rd = BEATS_W'(iss_idx) < iss_beats;
   assign iss_first = iss_idx == '0;
   assign iss_end = iss_idx == pass_len(iss_beats) - 1'b1;
   assign iss_last = iss_end && (iss_pass == iss_passes);
   assign iss_last_read = iss_valid && (iss_pass == iss_passes)
       && (BEATS_W'(iss_idx) == iss_beats - 1'b1);
 
-  assign o_rd_en = iss_rd;
-  assign o_rd_slot = iss_slot;
-  assign o_rd_beat = iss_idx[WIN_BEAT_W-1:0];
+  // Store reads, all decided by registers but the one at the end of a live pass: the running
+  // job's store op, a waiting job's first beat, and for a live job with later passes its
+  // window's first beat, a cycle after the start. No other read follows until the live pass ends,
+  // so the read data still holds that beat for the first op of the second pass, which follows the
+  // live pass without a gap. The second beat is read in the cycle the live pass ends, also when
+  // its window turns out short, which keeps the window's length off the read.
+  logic rd_live;
+  logic rd_ahead;
+  logic rd_second;
+
+  assign rd_live = run_live_r && (run_passes_r != PASS_W'(1));
+  assign rd_ahead = rd_live && (run_idx_r == IDX_W'(1));
+  assign rd_second = rd_live && (run_done_r || i_z_side.last)
+      && (int'(run_idx_r) + 1 >= SOLVE_PASS_MIN);
+
+  assign o_rd_en = (run_r && !run_live_r && (BEATS_W'(run_idx_r) < run_beats_r)) || cand_go
+      || rd_ahead || rd_second;
+
+  // with no job running only a waiting job's first beat can be read
+  always_comb begin
+    o_rd_slot = run_r ? run_slot_r : cand;
+    if (!run_r || rd_ahead) begin
+      o_rd_beat = '0;
+    end else if (run_live_r) begin
+      o_rd_beat = WIN_BEAT_W'(1);
+    end else begin
+      o_rd_beat = run_idx_r[WIN_BEAT_W-1:0];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -289,33 +335,59 @@ module bcr_xcorr
     end
   end
 
+  // The read data reaches the MACs two cycles after the read. When a live pass goes on from the
+  // store, the second pass's first op takes the beat read ahead in the next cycle.
+  op_tag_t ahead_tag;
+
+  always_comb begin
+    ahead_tag.end_idx = run_end_r;
+    ahead_tag.last    = 1'b0;
+    ahead_tag.m       = run_m_r;
+    ahead_tag.slot    = run_slot_r;
+    ahead_tag.pass    = PASS_W'(2);
+    ahead_tag.seq     = run_seq_r;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      op_store_r <= 1'b0;
-      op_rd_r    <= 1'b0;
-      op_first_r <= 1'b0;
-      op_end_r   <= 1'b0;
+      pend_store_r <= 1'b0;
+      pend_rd_r    <= 1'b0;
+      pend_first_r <= 1'b0;
+      pend_end_r   <= 1'b0;
+      op_store_r   <= 1'b0;
+      op_rd_r      <= 1'b0;
+      op_first_r   <= 1'b0;
+      op_end_r     <= 1'b0;
     end else begin
-      op_store_r <= iss_valid;
-      op_rd_r    <= iss_rd;
-      op_first_r <= iss_valid && iss_first;
-      op_end_r   <= iss_valid && iss_end;
+      pend_store_r <= iss_valid;
+      pend_rd_r    <= iss_valid && iss_rd;
+      pend_first_r <= iss_valid && iss_first;
+      pend_end_r   <= iss_valid && iss_end;
+      op_store_r   <= pend_store_r || live_to_store;
+      op_rd_r      <= pend_rd_r || live_to_store;
+      op_first_r   <= pend_first_r || live_to_store;
+      op_end_r     <= pend_end_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    op_tag_r.end_idx <= iss_end_idx;
-    op_tag_r.last    <= iss_last;
-    op_tag_r.m       <= iss_m;
-    op_tag_r.slot    <= iss_slot;
-    op_tag_r.pass    <= iss_pass;
-    op_tag_r.seq     <= iss_seq;
+    pend_tag_r.end_idx <= iss_end_idx;
+    pend_tag_r.last    <= iss_last;
+    pend_tag_r.m       <= iss_m;
+    pend_tag_r.slot    <= iss_slot;
+    pend_tag_r.pass    <= iss_pass;
+    pend_tag_r.seq     <= iss_seq;
+    op_tag_r           <= live_to_store ? ahead_tag : pend_tag_r;
   end
 
-  // lag pair of the next op, pass 1 when no store op follows
+  // lag pair of the op at the MACs, pass 1 for a live op
   always_ff @(posedge i_clk) begin
     for (int pass = 0; pass < PASSES_MAX; pass++) begin
-      sel_r[pass] <= iss_valid ? (int'(iss_pass) == pass + 1) : (pass == 0);
+      if (pend_store_r) begin
+        sel_r[pass] <= int'(pend_tag_r.pass) == pass + 1;
+      end else begin
+        sel_r[pass] <= pass == (live_to_store ? 1 : 0);
+      end
     end
   end
 
@@ -461,8 +533,8 @@ module bcr_xcorr
           busy_r[slot] <= 1'b0;
         end
         if (z_first && (int'(z_slot) == slot)) begin
-          late_r[slot] <= 1'b0;
-        end else if (busy_r[slot] && is_late(slot_limit_r[slot], i_now)) begin
+          late_r[slot] <= late_next(z_store_limit, i_now);
+        end else if (busy_r[slot] && late_next(slot_limit_r[slot], i_now)) begin
           late_r[slot] <= 1'b1;
         end
         if (i_z_valid && (int'(z_slot) == slot)) begin
@@ -490,9 +562,7 @@ module bcr_xcorr
     if (z_first) begin
       slot_seq_r[z_slot]   <= i_z_side.seq;
       slot_m_r[z_slot]     <= i_z_side.cfg.m;
-      // A stored job reads its first operand a cycle after it starts, so its limit is one
-      // cycle earlier than that of a job started on arrival.
-      slot_limit_r[z_slot] <= job_limit(i_z_side.t_first, i_z_side.cfg.n, i_z_side.cfg.m) - 1'b1;
+      slot_limit_r[z_slot] <= z_store_limit;
       slot_end_r[z_slot]   <= eq_tail_idx;
     end
   end
@@ -565,17 +635,25 @@ module bcr_xcorr
   end
 
   // checks
-  logic              job_on_r;
-  logic [PASS_W-1:0] chk_pass_r;
-  logic [   END_W:0] eq_count;
-  logic              last_op_now;
-  logic              ctx_free_r;
+  logic                  job_on_r;
+  logic [    PASS_W-1:0] chk_pass_r;
+  logic [       END_W:0] eq_count;
+  logic                  first_op_now;
+  logic                  last_op_now;
+  logic                  ctx_free_r;
+  logic [    SLOT_W-1:0] rd_slot_r;
+  logic [WIN_BEAT_W-1:0] rd_beat_r;
 
   assign eq_count = eq_tail_r - eq_head_r;
+  assign first_op_now = live_start || (op_store_r && op_first_r && (op_tag_r.pass == PASS_W'(1)));
   assign last_op_now = (op_store_r && op_tag_r.last) || live_finish || live_abort;
 
   always_ff @(posedge i_clk) begin
     ctx_free_r <= i_ctx_free;
+    if (o_rd_en) begin
+      rd_slot_r <= o_rd_slot;
+      rd_beat_r <= o_rd_beat;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -583,7 +661,7 @@ module bcr_xcorr
       job_on_r   <= 1'b0;
       chk_pass_r <= '0;
     end else begin
-      if (live_start || store_start) begin
+      if (first_op_now) begin
         job_on_r <= 1'b1;
       end else if (last_op_now) begin
         job_on_r <= 1'b0;
@@ -622,9 +700,14 @@ module bcr_xcorr
         (run_live_r && !run_done_r) |-> (i_z_valid && (z_slot == run_slot_r));
   endproperty
 
+  // a job's first op reaches the MACs after the last op of the job before it
   property p_one_job;
+    @(posedge i_clk) disable iff (!i_rst_n) first_op_now |-> !job_on_r;
+  endproperty
+
+  property p_start_apart;
     @(posedge i_clk) disable iff (!i_rst_n)
-        (live_start || store_start) |-> (!job_on_r || (last_op_now && !live_start));
+        (live_start || store_start) |=> !(live_start || store_start);
   endproperty
 
   property p_one_source;
@@ -675,6 +758,16 @@ module bcr_xcorr
     ));
   endproperty
 
+  property p_no_ready_live;
+    @(posedge i_clk) disable iff (!i_rst_n) run_live_r |-> !cand_ready;
+  endproperty
+
+  // the second pass of a live job starts with the beat read ahead
+  property p_read_ahead;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        live_to_store |-> ((rd_slot_r == run_slot_r) && (rd_beat_r == '0));
+  endproperty
+
   property p_read_written;
     @(posedge i_clk) disable iff (!i_rst_n)
         o_rd_en |-> (busy_r[o_rd_slot] && (BEATS_W'(o_rd_beat) < slot_beats_r[o_rd_slot]));
@@ -690,6 +783,8 @@ module bcr_xcorr
   assert property (p_live_beats);
   a_one_job :
   assert property (p_one_job);
+  a_start_apart :
+  assert property (p_start_apart);
   a_one_source :
   assert property (p_one_source);
   a_job_ctx :
@@ -708,6 +803,10 @@ module bcr_xcorr
   assert property (p_pass_order);
   a_pass_count :
   assert property (p_pass_count);
+  a_no_ready_live :
+  assert property (p_no_ready_live);
+  a_read_ahead :
+  assert property (p_read_ahead);
   a_read_written :
   assert property (p_read_written);
 

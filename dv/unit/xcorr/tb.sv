@@ -270,7 +270,7 @@ module tb;
 
   // status of a stored job that starts this many cycles after its burst's first beat
   function automatic int status_at(input int start, input int n, input int m);
-    return (start + 1 <= DELAY_BEATS - BACK_CYCLES - job_cycles(n, m)) ? JOB_DONE : JOB_BUSY;
+    return (start + 2 <= DELAY_BEATS - BACK_CYCLES - job_cycles(n, m)) ? JOB_DONE : JOB_BUSY;
   endfunction
 
   function automatic int pick_m(input int choice);
@@ -555,6 +555,7 @@ module tb;
   // reference schedule, from the admission and busy rules
   burst_c m_wait       [$];
   longint m_busy_until;
+  longint m_store_from;
   longint lat_idle;
   longint lat_full;
 
@@ -576,16 +577,21 @@ module tb;
       if (b.short_window) begin
         b.expect_status = JOB_SHORT;
         m_busy_until = b.last_z;
+        m_store_from = b.last_z;
         b.free_at = b.last_z;
       end else begin
         b.expect_status = JOB_DONE;
         m_busy_until = at + b.passes * b.pass_len - 1;
+        // a stored job reads two cycles ahead of its first operand, from the cycle after the
+        // last read of the job before it, or after a live pass that ends that job
+        m_store_from = (b.passes == 1) ? m_busy_until + 1 : m_busy_until - 1;
         b.free_at = (b.passes == 1) ? at + b.pass_len - 1
-            : at + (b.passes - 1) * b.pass_len + b.beats - 2;
+            : at + (b.passes - 1) * b.pass_len + b.beats - 3;
       end
     end else begin
       b.expect_status = JOB_DONE;
-      m_busy_until = at + b.passes * b.pass_len;
+      m_busy_until = at + 1 + b.passes * b.pass_len;
+      m_store_from = m_busy_until - 1;
       b.free_at = at + (b.passes - 1) * b.pass_len + b.beats - 1;
     end
   endfunction
@@ -611,12 +617,12 @@ module tb;
     end
 
     if (was_waiting && at > m_wait[0].last_z) begin
-      // a stored job's first operand follows its start by a cycle
-      if (at + 1 > m_wait[0].limit) begin
+      // a stored job's first operand follows its start by two cycles
+      if (at + 2 > m_wait[0].limit) begin
         m_wait[0].expect_status = JOB_BUSY;
         m_wait[0].free_at = at;
         void'(m_wait.pop_front());
-      end else if (at >= m_busy_until && ctx) begin
+      end else if (at >= m_store_from && ctx) begin
         model_start(m_wait[0], at, 1'b0);
         void'(m_wait.pop_front());
       end
@@ -738,8 +744,8 @@ module tb;
           b.last_lag = cycle;
           begin
             longint last_operand;
-            last_operand = b.start_at + longint'(lag.pass) * b.pass_len;
-            if (b.start_at == b.first_z) last_operand--;
+            last_operand = b.start_at + longint'(lag.pass) * b.pass_len + 1;
+            if (b.start_at == b.first_z) last_operand -= 2;
             check(cycle - last_operand <= 4, $sformatf(
                   "burst %0d pass %0d lag pair %0d cycles after its last operand",
                   b.id,
@@ -847,6 +853,7 @@ module tb;
     lags_seen = 0;
     mac_cycles = 0;
     m_busy_until = -1;
+    m_store_from = -1;
     case (test)
       "basic":   plan_basic();
       "partial": plan_partial();
