@@ -32,7 +32,8 @@ package bcr_solve_pkg;
 
   // source table and queues
   localparam int TBL_W = 32;
-  localparam int END_DEPTH = 16;
+  // every burst in the delay line can wait here behind one long job
+  localparam int END_DEPTH = QUEUE_DEPTH;
   localparam int JOBS_MAX = 8;
 
   typedef struct packed {
