@@ -520,7 +520,10 @@ def burst_symbols(p, sc, burst):
 
 # estimator schedule
 
-NOMINAL_TIMING = {"slot_slack": 0, "arrive_slack": 0, "ready_lag": 1, "tail": 22,
+# cycles of the estimator's front and back ends in the deadline rule
+DEADLINE_TAIL = 22
+
+NOMINAL_TIMING = {"slot_slack": 0, "arrive_slack": 0, "ready_lag": 1, "tail": DEADLINE_TAIL,
                   "ctx_tail": 18, "short_free": 1}
 
 
@@ -581,8 +584,10 @@ def schedule_variants():
     for delta in (-MARGIN, MARGIN):
         variants.append({key: value + delta for key, value in NOMINAL_TIMING.items()})
     # the deadline and the arrival test move together when the front end is longer
-    variants.append(dict(NOMINAL_TIMING, arrive_slack=-MARGIN, ready_lag=1 + MARGIN, tail=22 + MARGIN))
-    variants.append(dict(NOMINAL_TIMING, arrive_slack=MARGIN, ready_lag=1 - MARGIN, tail=22 - MARGIN))
+    variants.append(dict(NOMINAL_TIMING, arrive_slack=-MARGIN, ready_lag=1 + MARGIN,
+                         tail=DEADLINE_TAIL + MARGIN))
+    variants.append(dict(NOMINAL_TIMING, arrive_slack=MARGIN, ready_lag=1 - MARGIN,
+                         tail=DEADLINE_TAIL - MARGIN))
     return variants
 
 

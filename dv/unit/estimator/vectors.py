@@ -13,7 +13,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 from channel import Channel  # noqa: E402
 from gen import beats_hex  # noqa: E402
 from params import Params  # noqa: E402
-from refmodel import (REASON_BUSY, REASON_NONE, REASON_QUALITY, FragileSchedule,  # noqa: E402
+from refmodel import (DEADLINE_TAIL, REASON_BUSY, REASON_NONE, REASON_QUALITY, FragileSchedule,  # noqa: E402
                       Model, burst_symbols, estimate_windows, lag_sums, pow4, schedule,
                       schedule_variants)
 from scenario import Scenario, noise_burst, signal_burst, zero_burst  # noqa: E402
@@ -229,7 +229,7 @@ def plan_boundary(pl, count):
         for _ in range(50):
             n = int(rng.choice(legal_n(p)))
             m = int(rng.integers(1, p.m_max + 1))
-            edge = first + p.job_cycles(n, m) + 22 - p.delay_beats
+            edge = first + p.job_cycles(n, m) + DEADLINE_TAIL - p.delay_beats
             if edge >= lowest:
                 break
         spacing = max(beats, EARLY_START, edge + index % 25 - 12)
