@@ -591,10 +591,25 @@ def schedule_variants():
     return variants
 
 
+def swept_variants():
+    # every offset up to MARGIN, one timing at a time, because a decision that depends on a
+    # train of earlier ones can flip at an offset between the bounds and agree at both
+    variants = [dict(NOMINAL_TIMING)]
+    for delta in range(-MARGIN, MARGIN + 1):
+        if delta == 0:
+            continue
+        for key in NOMINAL_TIMING:
+            variants.append(dict(NOMINAL_TIMING, **{key: NOMINAL_TIMING[key] + delta}))
+        variants.append({key: value + delta for key, value in NOMINAL_TIMING.items()})
+        variants.append(dict(NOMINAL_TIMING, arrive_slack=-delta, ready_lag=1 + delta,
+                             tail=DEADLINE_TAIL + delta))
+    return variants
+
+
 def exact_deadline_variants():
     # the deadline is a rule of the specification, so only the other timings move
     variants = []
-    for timing in schedule_variants():
+    for timing in swept_variants():
         timing = dict(timing, tail=NOMINAL_TIMING["tail"])
         if timing not in variants:
             variants.append(timing)
@@ -604,7 +619,7 @@ def exact_deadline_variants():
 def robust_schedule(p, bursts, variants=None):
     nominal = schedule(p, bursts, NOMINAL_TIMING)
     fragile = set()
-    for timing in (variants or schedule_variants())[1:]:
+    for timing in (variants or swept_variants())[1:]:
         other = schedule(p, bursts, timing)
         fragile.update(k for k, (a, b) in enumerate(zip(nominal, other)) if a[0] != b[0])
     return nominal, sorted(fragile)
