@@ -606,14 +606,19 @@ def swept_variants():
     return variants
 
 
-def exact_deadline_variants():
-    # the deadline is a rule of the specification, so only the other timings move
+def exact_variants(keys):
+    # timings that the specification fixes stay at their nominal values, and only the
+    # others move
     variants = []
     for timing in swept_variants():
-        timing = dict(timing, tail=NOMINAL_TIMING["tail"])
+        timing = dict(timing, **{key: NOMINAL_TIMING[key] for key in keys})
         if timing not in variants:
             variants.append(timing)
     return variants
+
+
+def exact_deadline_variants():
+    return exact_variants(["tail"])
 
 
 def robust_schedule(p, bursts, variants=None):
@@ -686,7 +691,10 @@ class Model:
         self.fragile = []
         for segment in range(segments + 1):
             members = [b for b in bursts if b.segment == segment]
-            variants = exact_deadline_variants() if getattr(sc, "exact_deadline", False) else None
+            exact = set(getattr(sc, "exact_timing", ()))
+            if getattr(sc, "exact_deadline", False):
+                exact.add("tail")
+            variants = exact_variants(sorted(exact)) if exact else None
             nominal, fragile = robust_schedule(p, members, variants)
             for burst, (result, admitted) in zip(members, nominal):
                 burst.admitted = admitted
@@ -748,7 +756,8 @@ class Model:
             for burst in bursts:
                 if burst.segment != segment:
                     continue
-                if est_keys & set(changed) and abs(burst.t0 - op.done) < MARGIN:
+                exact = getattr(self.sc, "exact_capture", False)
+                if est_keys & set(changed) and abs(burst.t0 - op.done) < MARGIN and not exact:
                     raise ModelError(f"write to 0x{op.addr:03x} done at {op.done} meets burst at {burst.t0}")
                 if set(changed) - est_keys and \
                         op.done - p.delay_beats - 32 - MARGIN < burst.t0 < op.done + MARGIN:

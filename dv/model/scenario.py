@@ -28,6 +28,10 @@ class Scenario:
         self.mode = "exact"
         self.allow_fragile = False
         self.exact_deadline = False
+        # schedule timings (keys of NOMINAL_TIMING) taken as exact, and settings captured
+        # exactly at the first beat
+        self.exact_timing = ()
+        self.exact_capture = False
         self.latency = {}
         self.notes = []
         self.extra = {}
