@@ -11,7 +11,9 @@ module bcr_latency_sva
     input logic [SEQ_W-1:0] i_res_push_seq
 );
 
-  localparam int TRACKS = 8;
+  // A live burst's result can wait up to DELAY_BEATS cycles, and live bursts start at least
+  // START_SPACING cycles apart, so this many trackers never reuse one that is still waiting.
+  localparam int TRACKS = 1 << $clog2(DELAY_BEATS / START_SPACING + 2);
   localparam int TRACK_W = $clog2(TRACKS);
   localparam int BEATS_W = WIN_BEAT_W + 1;
   localparam int BOUND_W = 16;
