@@ -113,6 +113,75 @@ cycle off in either direction changes the outcome of one burst of each sweep,
 which the record comparison reports. The m4 build has no such test, because
 none of its waiting jobs can reach the edge while it waits for the correlator.
 
+Top-level stress tests
+----------------------
+
+At the top level the model finds an open decision by running the estimator
+schedule again for every timing offset from -8 to +8 cycles, one timing at a
+time and all of them together. A burst whose outcome changes under any offset
+is moved later. Trying only the two bounds is not enough, because a decision
+that follows a train of short bursts can flip at an offset in between and
+agree again at both bounds. A scenario can name the timings that the
+specification fixes (``exact_timing``), and it can ask for N, M and the
+threshold to be captured exactly at the first beat (``exact_capture``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - test
+     - builds
+     - stimulus
+   * - ``result_pile``
+     - prod, m64, l16
+     - A job of N_MAX and M_MAX starts on arrival. A waiting job follows, 0,
+       1, -1 or -4 cycles from its deadline edge (0 only in the m64 and l16
+       builds), with N_MIN or 512 symbols and M_MAX, with 512 symbols and 16
+       where M_MAX is larger, or with N_MIN symbols and M of 1 or 3. Bursts of
+       1 to 3 beats and windows of N_MIN to 2N go at the highest rate around
+       both, so that the results of short and refused bursts queue behind the
+       two.
+       At N = 512 and M = 16 a burst that finds the estimator idle right after
+       the queue carries the 80-cycle latency line in the production build.
+       The test ends with one-beat bursts at the highest rate for as long as a
+       job of N_MAX and M_MAX takes. The schedule is exact for the deadline.
+   * - ``spec_edges``
+     - prod
+     - Exact admission, deadline and capture. A burst arrives 1 to 9 cycles
+       after the last beat of a short window of 1 to 3 beats while the other
+       slot holds a job, and -2 to 8 cycles after a waiting job is dropped.
+       EST_CFG writes complete 2 cycles before to 1 cycle after a first beat.
+       Offsets of 0.995 to 1.005 times baud/8, both signs, are estimated with
+       M of 1, 2, 3 and M_MAX at N of 256 and N_MAX.
+   * - ``soak``
+     - prod, l16
+     - Phases of bursts at the highest rate with every legal N, M from 1 to
+       M_MAX, thresholds from 0 to 0xFFFF, every last-beat lane count, signal,
+       noise, zero and clipped windows, every framing error of the interface
+       specification, stalls of 1 to 32 cycles and long enough to overrun the
+       buffer, and APB traffic while bursts run (source table writes and reads
+       of entries that no burst uses, counter, STATUS and TBL_VALID reads, and
+       settings writes). Quiet blocks between phases change the output
+       settings, write the source table entries of the bursts, clear the
+       valid bits and STATUS. A reset falls in an open burst with output still
+       due. The test runs in overrun mode, and counter reads during traffic
+       are checked for their response only.
+
+``result_pile`` fails in every build and ``spec_edges`` fails, and both are
+listed in ``dv/known_issues.txt``. The solver's end queue overflows
+(``a_no_overflow`` of ``u_solve.u_end``) when one-beat bursts arrive at the
+highest rate while a job of N_MAX and M_MAX runs, and in the m64 and l16 builds
+later records then carry the result of another burst. The bound of
+``bcr_latency_sva`` fails for jobs that start on arrival while the results of
+earlier bursts still drain, two in every three cycles. In ``spec_edges`` a
+short window frees its slot only for a burst that starts 4 or more cycles after
+its last beat, and a dropped waiting job only for one that starts 3 or more
+cycles after the drop, where the interface specification frees both at once.
+Verilator stops at the first failed assertion. In the team simulator, which
+runs on, the 80-cycle latency lines and the deadline of every burst pass in
+the production build, and in ``spec_edges`` the capture of the settings and
+every burst of the capture range match the model.
+
 Coverage
 --------
 
