@@ -149,7 +149,9 @@ def build(p, seed):
             settings = []
             next_gap = None
             for key, item in enumerate(items):
-                sc.idle((item["gap"] if next_gap is None else next_gap) + item.get("extra", 0))
+                if next_gap is None or "settings" in item:
+                    next_gap = item["gap"]
+                sc.idle(next_gap + item.get("extra", 0))
                 next_gap = item.get("next_gap")
                 if "settings" in item:
                     settings.append((sc.now - 16, item["settings"]))
