@@ -189,7 +189,8 @@ def build(p, seed):
                 cycle += length + int(rng.integers(8, 120))
             if phase["cut"]:
                 # reset with the last burst still open and output still due
-                sc.burst(phase["open"], 1, tlast=False)
+                sc.idle(phase.get("open_gap", 0))
+                sc.burst(phase["open"], 1, tlast=False, tag=(number, None))
                 sc.reset(4)
                 for k in range(3):
                     sc.beat(sc.random_beat(), last=int(k == 2), src=1)
@@ -208,15 +209,20 @@ def build(p, seed):
             model = Model(p, sc).run()
             break
         except FragileSchedule as error:
-            keys = sorted(sc.tags[t0] for t0 in error.starts if t0 in sc.tags)
+            keys = sorted((sc.tags[t0] for t0 in error.starts if t0 in sc.tags),
+                          key=lambda tag: (tag[0], 10 ** 9 if tag[1] is None else tag[1]))
             if not keys:
                 raise
             moved = set()
             for number, key in keys:
-                if number not in moved:
+                if number in moved:
+                    continue
+                moved.add(number)
+                if key is None:
+                    phases[number]["open_gap"] = phases[number].get("open_gap", 0) + CLEAR
+                else:
                     item = phases[number]["items"][key]
                     item["extra"] = item.get("extra", 0) + CLEAR
-                    moved.add(number)
     else:
         raise RuntimeError("soak did not settle")
     for op in sc.apb:
