@@ -152,8 +152,8 @@ Input sideband
      - source ID, taken from the first beat
    * - 8+LANE_CNT_W:9 (15:9)
      - ``lanes``
-     - on the ``tlast`` beat, the number of valid lanes, 1 to LANES; 0 or a
-       value over LANES means LANES
+     - on the ``tlast`` beat, the number of valid lanes, 1 to LANES (0 or a
+       value over LANES means LANES)
 
 On every beat other than the last, all lanes are valid and ``lanes`` is
 ignored. ``src`` is ignored except on the first beat.
@@ -184,14 +184,15 @@ the ``tlast`` beat and are zero on every other beat.
      - valid lanes in this beat (LANES except on a partial last beat)
    * - 55:24
      - ``est``
-     - computed estimate, signed, in 2^-32 turn per symbol; zero when the
-       burst was not estimated (short or busy)
+     - computed estimate, signed, in 2^-32 turn per symbol, or zero when
+       the burst was not estimated (short or busy)
    * - 87:56
      - ``step``
      - applied NCO step, same format
    * - 103:88
      - ``quality``
-     - quality ratio, unsigned, 16 fraction bits; zero when not estimated
+     - quality ratio, unsigned, 16 fraction bits, or zero when not
+       estimated
    * - 104
      - ``fallback``
      - the stored estimate (or zero) was applied instead of ``est``
@@ -256,17 +257,17 @@ Framing errors
      - behavior
    * - ``start`` while a burst is open
      - the open burst ends at its previous beat and is marked bad
-       (``bad_trunc``); the new burst opens
+       (``bad_trunc``), and the new burst opens
    * - ``start`` fewer than 3 cycles after the previous accepted start
      - the new burst is discarded up to its ``tlast`` or the next accepted
        start (an idle cycle does not end the discard), and one framing error
-       is counted; a burst still open ends at its previous beat and is marked
-       bad
+       is counted. A burst still open ends at its previous beat and is
+       marked bad.
    * - a beat with no open burst
      - discarded, one framing error counted for each such beat
    * - an idle cycle inside a burst
-     - the burst ends at its previous beat and is marked bad (``bad_trunc``);
-       later beats without ``start`` are beats with no open burst
+     - the burst ends at its previous beat and is marked bad (``bad_trunc``).
+       Later beats without ``start`` are beats with no open burst.
 
 A truncated burst keeps its window, shortened to the symbols received.
 
@@ -333,7 +334,7 @@ Lags are solved in pairs, lags 2p-1 and 2p in pass p. Let
 
 The estimate is ``est = sat(32, (S(M) c(M) + 2^25) >>> 26)``, a signed phase
 increment per symbol in units of 2^-32 turn. The fourth power scales the
-frequency by four, so the capture range is |f| < baud/8 (3.84 GHz at
+frequency by four, so the capture range is ``|f| < baud/8`` (3.84 GHz at
 30.72 GBaud), where lag 1 wraps.
 
 Quality and reliability
@@ -427,8 +428,8 @@ LANES/8 groups of eight. Group g of beat b starts at burst symbol
 or masked lanes. ``S_g`` is the sum of P4(y) over the window, and the group's
 fourth-power phase is ``theta4_g = angle(-S_g)``. The angle is the CORDIC of
 the angles section, without normalization, with inputs ``-Re S_g`` and
-``-Im S_g``, 12 iterations, the table ``CPE_ATAN_TABLE`` and one turn equal
-to 2^12.
+``-Im S_g``, 12 iterations, one turn equal to 2^12 and the table
+round(atan(2^-i) / 2pi * 2^12), which bcr_pkg rounds from ``ATAN_TABLE``.
 
 The track T is a 14-bit number, modulo one carrier turn, in units of 2^-14
 carrier turn. The burst's first group sets T to theta4 sign-extended to 14
@@ -447,7 +448,7 @@ Sync word
 
 The sync word is 64 symbols, held in SYNC_WORD0 to SYNC_WORD3 as 128 bits.
 Symbol j uses bit ``2j`` for I and bit ``2j+1`` for Q, where 0 stands for +1
-and 1 for -1; bit 0 of the word is bit 0 of SYNC_WORD0. The word sits at burst
+and 1 for -1. Bit 0 of the word is bit 0 of SYNC_WORD0. The word sits at burst
 symbols ``64 S`` to ``64 S + 63``, where S is the sync offset (0 to 15).
 
 For each polarization, with y_j the corrected symbols and w_j the word symbols
@@ -505,8 +506,8 @@ beats are ignored. Reset clears all control state, valid bits, queues,
 counters, status, the interrupt enable and the source table valid bits, and
 sets every configuration register to its reset value. Memory contents are not
 cleared, and no memory word is read before it is written. A burst that began
-before reset ended is not resumed; its later beats are beats with no open
-burst. The first cycle with ``i_rst_n`` high accepts an input beat and an APB
+before reset ended is not resumed, and its later beats are beats with no
+open burst. The first cycle with ``i_rst_n`` high accepts an input beat and an APB
 access.
 
 Registers
@@ -521,66 +522,186 @@ returns zero with ``o_pslverr``.
 
 .. list-table::
    :header-rows: 1
+   :widths: 12 14 8 8 18 10 30
 
    * - offset
-     - name
+     - register
      - access
-     - fields
+     - bits
+     - field
+     - reset
+     - description
    * - 0x000
      - ID
      - RO
-     - 31:0 identifier 0x4243_5201
+     - 31:8
+     - BLOCK
+     - 0x424352
+     - block code, ``BCR`` in ASCII
+   * -
+     -
+     -
+     - 7:4
+     - MAJOR
+     - 1
+     - major version
+   * -
+     -
+     -
+     - 3:0
+     - MINOR
+     - 0
+     - minor version
    * - 0x004
      - CTRL
      - W1
-     - 0 clear counters, 1 clear source table valid bits; reads zero
+     - 0
+     - CLEAR_COUNTERS
+     - 0
+     - a one clears every counter
+   * -
+     -
+     -
+     - 1
+     - CLEAR_TABLE
+     - 0
+     - a one clears the valid bits of the source table
    * - 0x008
      - EST_CFG
      - RW
-     - 10:0 N (multiple of 64, 256 to N_MAX, reset 512), 22:16 M (1 to M_MAX,
-       reset 16)
+     - 10:0
+     - N
+     - 512
+     - window length, a multiple of 64 from 256 to N_MAX
+   * -
+     -
+     -
+     - 22:16
+     - M
+     - 16
+     - lag count, 1 to M_MAX
    * - 0x00C
      - QUAL_THR
      - RW
-     - 15:0 threshold, 16 fraction bits (reset 0x0F5C, about 0.06)
+     - 15:0
+     - THRESHOLD
+     - 0x0F5C
+     - quality threshold, 16 fraction bits (about 0.06)
    * - 0x010
      - CPE_CFG
      - RW
-     - 4:0 L (4 to 16, reset 8)
+     - 4:0
+     - L
+     - 8
+     - CPE window half-width L, 4 to 16
    * - 0x014
      - SYNC_CFG
      - RW
-     - 3:0 S (0 to 15, reset 0), 15:8 sync threshold, 8 fraction bits
-       (reset 0x80)
+     - 3:0
+     - S
+     - 0
+     - sync offset S, 0 to 15
+   * -
+     -
+     -
+     - 15:8
+     - THR
+     - 0x80
+     - sync threshold, 8 fraction bits
    * - 0x018
      - STATUS
      - RW1C
-     - sticky: 0 framing, 1 truncated, 2 overrun, 3 lost burst, 4 fallback,
-       5 sync absent, 6 slip, 7 SEQ_ERR
+     - 0
+     - FRAMING
+     - 0
+     - framing error
+   * -
+     -
+     -
+     - 1
+     - TRUNCATED
+     - 0
+     - truncated burst
+   * -
+     -
+     -
+     - 2
+     - OVERRUN
+     - 0
+     - beat dropped at the output buffer
+   * -
+     -
+     -
+     - 3
+     - LOST
+     - 0
+     - burst that kept no beat
+   * -
+     -
+     -
+     - 4
+     - FALLBACK
+     - 0
+     - fallback of any reason
+   * -
+     -
+     -
+     - 5
+     - SYNC_ABSENT
+     - 0
+     - sync word absent on a polarization
+   * -
+     -
+     -
+     - 6
+     - SLIP
+     - 0
+     - suspected cycle slip
+   * -
+     -
+     -
+     - 7
+     - SEQ_ERR
+     - 0
+     - sequence number mismatch at the NCO
    * - 0x01C
      - IRQ_EN
      - RW
-     - 7:0 enables of the STATUS bits (reset 0)
-   * - 0x020 to 0x02C
-     - SYNC_WORD0 to SYNC_WORD3
+     - 7:0
+     - ENABLE
+     - 0
+     - interrupt enable of each STATUS bit
+   * - 0x020 + 4i
+     - SYNC_WORDi
      - RW
-     - staged sync word bits 31:0 to 127:96 (reset 0)
-   * - 0x040 to 0x070
-     - counters
+     - 31:0
+     - WORD
+     - 0
+     - staged sync word bits 32i+31:32i (i = 0 to 3)
+   * - 0x080 + 4i
+     - TBL_VALIDi
      - RO
-     - see below
-   * - 0x080 to 0x09C
-     - TBL_VALID0 to TBL_VALID7
-     - RO
-     - valid bits of source table entries 32i to 32i+31
-   * - 0x400 to 0x7FC
-     - SRC_TABLE
+     - 31:0
+     - VALID
+     - 0
+     - valid bits of source table entries 32i to 32i+31 (i = 0 to 7)
+   * - 0x400 + 4i
+     - SRC_TABLEi
      - RW
-     - entry ``(offset - 0x400) / 4``, the stored step
+     - 31:0
+     - STEP
+     - 0
+     - stored step of source i (i = 0 to 255)
 
-Bits not named are reserved, read zero and must be written with zero; a write
-that sets a reserved bit is illegal. The interrupt ``o_irq`` is high while
-``STATUS & IRQ_EN`` is non-zero.
+The counters occupy 0x040 to 0x070 and are listed below. The ID register
+reads 0x4243_5210, which is release 1.0. The reset column gives the value
+that a read returns after reset. CTRL always reads zero, and a one written
+to one of its bits acts once. A STATUS bit is sticky and is cleared by
+writing a one to it.
+
+Bits not named are reserved. They read zero and must be written with zero,
+and a write that sets a reserved bit is illegal. The interrupt ``o_irq`` is
+high while ``STATUS & IRQ_EN`` is non-zero.
 
 The sync word registers are staged. A write to SYNC_WORD0, 1 or 2 changes
 only the staged copy. A write to SYNC_WORD3 copies all four staged words to

@@ -21,6 +21,17 @@ CI targets
    * - ``make lint``
      - both linters on every build (prod, l16, n256, m4, m64)
      - any warning
+   * - ``make header``
+     - compiles a probe of ``include/bcr_regs.h`` and compares every register
+       address, field, reset value, record field and fallback reason with the
+       tables of the interface specification
+     - any difference, a macro that the specification does not name, or a
+       header that does not compile
+   * - ``make model``
+     - checks the bit-accurate model against the float model and the
+       specification's tables (``dv/model/selfcheck.py``), and regenerates the
+       sine table package and compares it with the committed one
+     - any failed check, or a package that differs from its generator's output
    * - ``make test``
      - every test of every ``tests.txt`` under ``dv/``, in both simulators,
        with the Verilator builds carrying line, branch and user coverage
@@ -42,6 +53,23 @@ CI targets
 
 ``make formal-full`` runs the longer proofs described under Formal proofs and
 is not part of CI.
+
+Registers
+---------
+
+The register map is checked twice. ``top/apb_regs`` reads every register after
+reset, ID included, and compares each full 32-bit value with the reference
+model, whose reset values and ID (block code, major and minor version) are its
+own parameters. The same test writes legal, illegal and partial-strobe values
+and reads them back, and other top-level tests cover the source table, the
+staged sync word, the counters and the interrupt. ``make header`` reads the
+register table, the counter table and the output sideband table of the
+interface specification, and checks them against the C header and against the
+reset values and the output sideband layout of the reference model. A copy of
+the RTL with its ID set to version 0.1 failed ``top/apb_regs`` on both ID
+reads in the team simulator, and copies of the header with one address, shift,
+reset value or record field changed, one macro removed or one added each
+failed ``make header``.
 
 Estimator testbench
 -------------------
@@ -478,6 +506,7 @@ The bin is hit when, while ``i_m_tready`` stays low, the beat that waited as it
 fell and the input beats certain to have reached the buffer since then number
 BUF_DEPTH or more. Some of them may have been dropped, which also means that
 the buffer was full.
+
 A wait on the source table is an access to an address from 0x400 to 0x7FC
 that sees ``o_pready`` low out of reset, because every other access completes
 without a wait state.
@@ -614,6 +643,10 @@ eight at a time on the shared eight-core machine (load average between 10 and
      - PASS
      - 3
 
+The tasks banks7 and banks9 were added to the CI set after that measurement.
+They were run on their own with sby, not through ``make formal``, and both
+passed in under a second.
+
 The ingress proof in CI is bounded at 16 cycles. Its properties are those of
 the lanes8 task, which is bounded at 18 cycles, so a failure that first shows
 at cycle 17 or 18 is found only by ``make formal-full``, and one that first
@@ -690,7 +723,7 @@ The lanes8 induction of the CI set is the unbounded proof of the same
 properties at 8 lanes.
 
 Estimator latency
-~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^
 
 The tasks of ``formal/latency/latency.sby`` bound the time from the window's
 last z beat at the bcr_xcorr input to the burst's result in the NCO's result
@@ -802,7 +835,7 @@ engines name it but are slow here. Against a deliberate bug, yices had not
 reached cycle 20 after 8 minutes.
 
 Simulation counterparts
-~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^
 
 Every proved property also runs as a concurrent assertion in both simulators.
 The ingress and delay line proofs read the same check modules that are bound
@@ -837,7 +870,8 @@ a checker under ``formal/``. The bind files are listed in the test directory's
        ``a_trunc_event``
      - as above
    * - delay line, whose valid and data leave DELAY cycles after they enter
-     - ``delay_line.sby`` delay4, delay5, delay6, delay9 (prove, 8 to 13)
+     - ``delay_line.sby`` delay4, delay5, delay6, delay9, and banks7 and
+       banks9 with banks of at most 4 words in series (prove, 8 to 13)
      - bcr_delay_line_sva ``a_valid``, ``a_data``, bound into bcr_delay_line
      - as above
    * - RAM address range of the delay line's memory
@@ -895,7 +929,8 @@ deliberate test bug, never against the product.
        both simulators
    * - delay line, proof and simulation
      - in ``bcr_delay_line.sv`` the write data register loads on
-       ``write_valid_r`` instead of ``i_valid``
+       ``write_valid_r`` instead of ``i_valid``, in the delay line as it was
+       before its write register was removed (not repeated since)
      - task delay4 with ``u_sva.a_data`` at cycle 6, and
        ``unit/ingress/directed`` with ``u_delay_line_sva.a_data`` in both
        simulators

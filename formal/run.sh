@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# usage: formal/run.sh [ci|full]
 set -u
 cd "$(dirname "$0")/.."
 root=$(pwd)
@@ -14,6 +13,8 @@ ci_runs=(
   ". formal/ingress/delay_line.sby delay5"
   ". formal/ingress/delay_line.sby delay6"
   ". formal/ingress/delay_line.sby delay9"
+  ". formal/ingress/delay_line.sby banks7"
+  ". formal/ingress/delay_line.sby banks9"
   ". formal/ingress/ingress.sby lanes8_ci"
   ". formal/ingress/ingress.sby cover8"
   ". formal/nco/nco_continuity.sby lanes8"
