@@ -130,6 +130,12 @@ the outcome that the design shows first (a job start, or the job end) and
 then expects the model's result for that outcome, so a job started at the last
 cycle the design allows must still push its result by the deadline.
 
+The reuse test sweeps a one-beat burst across the cycle in which a job of
+N_MIN and M_MAX frees its slot, so that one of the bursts takes the slot while
+the job's last lag pairs are still in the correlator. It runs with
+``+tap_lat=1``, which taps the first beat a cycle after admission as the
+ingress does, one cycle sooner than the other tests.
+
 The top-level test ``deadline_edge`` leaves no decision open. Its model takes
 the deadline rule of the specification as exact and keeps every other timing
 8 cycles from its boundary. Each waiting job waits behind a job of N_MAX and

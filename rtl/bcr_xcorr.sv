@@ -442,7 +442,9 @@ module bcr_xcorr
       .o_lag_b(lag_b)
   );
 
-  // window energy, captured per slot
+  // Window energy, captured per slot. A short window's energy is not kept, because a one-beat
+  // window can take a slot freed at its job's last read while the job's last lag pairs still read
+  // the slot's energy.
   logic [C0_LAT-1:0] cap_valid_r;
   logic [SLOT_W-1:0] cap_slot_r  [C0_LAT];
   logic [  C0_W-1:0] lag_c0;
@@ -451,7 +453,7 @@ module bcr_xcorr
     if (!i_rst_n) begin
       cap_valid_r <= '0;
     end else begin
-      cap_valid_r <= {cap_valid_r[C0_LAT-2:0], z_last};
+      cap_valid_r <= {cap_valid_r[C0_LAT-2:0], z_last && !z_short};
     end
   end
 

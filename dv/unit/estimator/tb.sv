@@ -139,6 +139,7 @@ module tb;
   // run state
   string  name;
   string  build;
+  int     tap_lat;
   int     checks;
   int     failures;
   longint cycle;
@@ -399,7 +400,7 @@ module tb;
     if (r_admitted[b] != 0) begin
       end_order.push_back(b);
       for (int beat = 0; beat < b_beats[b]; beat++) begin
-        item.at = cycle + TAP_LAT + beat;
+        item.at = cycle + tap_lat + beat;
         item.burst = b;
         item.beat = beat;
         taps.push_back(item);
@@ -407,7 +408,7 @@ module tb;
     end else begin
       refused++;
     end
-    item.at = cycle + TAP_LAT + b_beats[b] - 1;
+    item.at = cycle + tap_lat + b_beats[b] - 1;
     item.burst = b;
     item.beat = 0;
     descs.push_back(item);
@@ -762,6 +763,10 @@ module tb;
     if (!$value$plusargs("name=%s", name)) name = "estimator";
     if (!$value$plusargs("build=%s", build)) build = ".";
     trace = $test$plusargs("trace");
+
+    // +tap_lat=1 taps the first beat a cycle after admission, as the ingress does, which brings a
+    // slot's reuse as close to its release as the full chip can
+    if (!$value$plusargs("tap_lat=%d", tap_lat)) tap_lat = TAP_LAT;
     cycle = 0;
     checks = 0;
     failures = 0;

@@ -238,9 +238,21 @@ def plan_boundary(pl, count):
         pl.items[-1].update(own=True, early=True)
 
 
+def plan_reuse(pl, count):
+    # a one-beat burst swept across the cycle in which a job of several passes frees its slot, so
+    # that one of them takes the slot while the job's last lag pairs are still in the correlator
+    p = pl.p
+    n = p.n_min
+    beats = n // p.lanes
+    job = p.job_cycles(n, p.m_max)
+    for index in range(count):
+        pl.add(pl.tone(n, snr_db=20.0), n, p.m_max, gap=pl.quiet())
+        pl.add(pl.tone(p.lanes, snr_db=20.0), n, p.m_max, gap=job - beats - 8 + index % 17)
+
+
 PLANS = {"normal": plan_normal, "edge": plan_edge, "short": plan_short, "quality": plan_quality,
          "b2b": plan_b2b, "deadline": plan_deadline, "mixed": plan_mixed,
-         "boundary": plan_boundary}
+         "boundary": plan_boundary, "reuse": plan_reuse}
 OPEN = {"boundary"}
 
 
