@@ -201,20 +201,18 @@ threshold to be captured exactly at the first beat (``exact_capture``).
        due. The test runs in overrun mode, and counter reads during traffic
        are checked for their response only.
 
-``result_pile`` fails in every build and ``spec_edges`` fails, and both are
-listed in ``dv/known_issues.txt``. The solver's end queue overflows
-(``a_no_overflow`` of ``u_solve.u_end``) when one-beat bursts arrive at the
-highest rate while a job of N_MAX and M_MAX runs, and in the m64 and l16 builds
-later records then carry the result of another burst. The bound of
-``bcr_latency_sva`` fails for jobs that start on arrival while the results of
-earlier bursts still drain, two in every three cycles. In ``spec_edges`` a
-short window frees its slot only for a burst that starts 4 or more cycles after
-its last beat, and a dropped waiting job only for one that starts 3 or more
-cycles after the drop, where the interface specification frees both at once.
-Verilator stops at the first failed assertion. In the team simulator, which
-runs on, the 80-cycle latency lines and the deadline of every burst pass in
-the production build, and in ``spec_edges`` the capture of the settings and
-every burst of the capture range match the model.
+``result_pile`` fails in the m64 build and ``spec_edges`` fails, and both are
+listed in ``dv/known_issues.txt``. In the m64 build the generator gives the
+probe burst at N = 512 and M = 16 the 80-cycle latency line, but the probe
+starts while the results of earlier bursts still drain, two in every three
+cycles, so its result waits for them (221 cycles after its window in seed 1)
+and only its deadline applies. In ``spec_edges`` a short window frees its slot
+only for a burst that starts 4 or more cycles after its last beat, and a
+dropped waiting job only for one that starts 3 or more cycles after the drop,
+where the interface specification frees both at once. Verilator stops at the
+first failed assertion. In the team simulator, which runs on, the deadline of
+every burst passes, and in ``spec_edges`` the capture of the settings and every
+burst of the capture range match the model.
 
 Coverage
 --------
@@ -733,9 +731,15 @@ Estimator latency
 
 The tasks of ``formal/latency/latency.sby`` bound the time from the window's
 last z beat at the bcr_xcorr input to the burst's result in the NCO's result
-queue (``o_res_push`` of bcr_solve), for a burst whose job starts on its first
-z beat, that is a burst that finds the estimator idle. With B window beats
-(N/LANES for a full window) the bound is
+queue (``o_res_push`` of bcr_solve), for a burst that finds the estimator idle.
+Such a burst's job starts on its first z beat, and the result of the burst
+before it is already in the queue, so no earlier result is outstanding. A job
+that starts on arrival behind results that are still draining waits for them,
+because results are pushed in burst order, and the bound does not apply to it.
+Every burst, idle or not, must have its result at the head of the queue when
+its first beat leaves the delay line, which ``a_result_ready_at_first_beat``
+and ``a_result_seq_matches`` of bcr_top check in every top-level test. With
+B window beats (N/LANES for a full window) the bound is
 
 .. code-block:: text
 
@@ -752,14 +756,15 @@ is 8 x 8 - 8 + 18 + 4 = 78 cycles, against the 80 beats of the requirement, and
 
 The harness (``latency_check.sv``) holds bcr_xcorr and bcr_solve of a small
 build, driven by a model of the ingress tap: one window beat a cycle, first
-beats at least START_SPACING cycles apart, N from N_MIN to N_MAX in steps of 64,
-M from 1 to M_MAX, a window that ends at N/LANES beats or earlier, and the
+beats at least START_SPACING cycles apart, N from N_MIN to N_MAX in steps of
+64, M from 1 to M_MAX, a window that ends at N/LANES beats or earlier, and the
 descriptor with the window's last beat. A burst may be refused at any first
 beat, and is admitted only to a free slot. The z beats follow the tap by two
 cycles, as in bcr_pow4. The burst's time stamp is free, so the deadline check
-may drop any queued job. The result queue is assumed never to fill, which the
-NCO's pops ensure and ``a_result_not_full`` of bcr_solve checks in simulation.
-A free input picks the burst that is followed, so every burst is covered.
+may drop any queued job. The deadline is therefore not part of the proof. The
+result queue is assumed never to fill, which the NCO's pops ensure and
+``a_result_not_full`` of bcr_solve checks in simulation. A free input picks the
+burst that is followed from those that find the estimator idle.
 
 The datapath is cut, so the proof is of the control only. These signals are
 replaced by values that are free in every cycle:
@@ -915,7 +920,7 @@ a checker under ``formal/``. The bind files are listed in the test directory's
 Note that ``a_sum_kept`` skips a cycle whose rows hold x, which the team
 simulator shows before the first beat. The latency proof follows one burst
 chosen by a free input, while bcr_latency_sva follows every burst that finds
-the estimator idle, with the same bound.
+the estimator idle, with the same bound and the same test for idle.
 
 Each new check was seen to fail once against a copy of the design with a
 deliberate test bug, never against the product.

@@ -298,6 +298,21 @@ module bcr_latency_check
 
   assign live = z_first_r && job_valid && (job.seq == z_seq_r);
 
+  // a burst that finds the result of the burst before it in the queue has no earlier result
+  // outstanding, as results are pushed in burst order
+  logic [SEQ_W-1:0] pushed_seq_r;
+  logic             idle;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pushed_seq_r <= '1;
+    end else if (res_push) begin
+      pushed_seq_r <= res_push_seq;
+    end
+  end
+
+  assign idle = live && (pushed_seq_r == z_seq_r - 1'b1);
+
   // cycles from the window's last z beat to the result in the queue
   function automatic logic [BOUND_W-1:0] bound(input logic [M_W-1:0] m,
                                                input logic [BEATS_W-1:0] beats);
@@ -321,7 +336,7 @@ module bcr_latency_check
   logic [BEATS_W-1:0] last_beats;
 
   // the job is seen one cycle after its first z beat, which may be followed by the last
-  assign watch_start  = !watch_r && live && i_watch;
+  assign watch_start  = !watch_r && idle && i_watch;
   assign watch_open   = (watch_r && !watch_ended_r) || watch_start;
   assign watch_pushed = watch_r && res_push && (res_push_seq == watch_seq_r);
   assign watch_last   = watch_open && z_valid && z_side.last;

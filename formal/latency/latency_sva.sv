@@ -11,7 +11,7 @@ module bcr_latency_sva
     input logic      [SEQ_W-1:0] i_res_push_seq
 );
 
-  // A live burst's result can wait up to DELAY_BEATS cycles, and live bursts start at least
+  // A tracked burst's result can wait up to DELAY_BEATS cycles, and bursts start at least
   // START_SPACING cycles apart, so this many trackers never reuse one that is still waiting.
   localparam int TRACKS = 1 << $clog2(DELAY_BEATS / START_SPACING + 2);
   localparam int TRACK_W = $clog2(TRACKS);
@@ -50,7 +50,24 @@ module bcr_latency_sva
   assign last_beats = i_z_side.first ? BEATS_W'(1) : z_beats_r + 1'b1;
   assign live = z_first_r && i_job_valid && (i_job.seq == z_seq_r);
 
-  // one tracker per live burst, picked by the low bits of its sequence number
+  // Results are pushed in burst order, so a burst finds no earlier result outstanding when the
+  // result of the burst before it is in the queue. Behind a backlog only the deadline applies,
+  // which bcr_top checks for every burst as its first beat leaves the delay line.
+  logic [SEQ_W-1:0] pushed_seq_r;
+  logic             idle;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pushed_seq_r <= '1;
+    end else if (i_res_push) begin
+      pushed_seq_r <= i_res_push_seq;
+    end
+  end
+
+  assign idle = live && (pushed_seq_r == z_seq_r - 1'b1);
+
+  // one tracker per burst that finds the estimator idle, picked by the low bits of its sequence
+  // number
   logic [ TRACKS-1:0] track_valid_r;
   logic [ TRACKS-1:0] track_ended_r;
   logic [  SEQ_W-1:0] track_seq_r   [TRACKS];
@@ -66,7 +83,7 @@ module bcr_latency_sva
 
   always_comb begin
     for (int idx = 0; idx < TRACKS; idx++) begin
-      track_start[idx] = live && (int'(live_idx) == idx);
+      track_start[idx] = idle && (int'(live_idx) == idx);
       track_pushed[idx] = track_valid_r[idx] && i_res_push && (i_res_push_seq == track_seq_r[idx]);
       track_last[idx]   = i_z_valid && i_z_side.last && (track_start[idx]
           || (track_valid_r[idx] && !track_ended_r[idx] && (i_z_side.seq == track_seq_r[idx])));
