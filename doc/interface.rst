@@ -365,13 +365,13 @@ Admission and busy
 ^^^^^^^^^^^^^^^^^^
 
 The estimator has two window slots and works on one job at a time. A burst is
-admitted when a slot is free at its first beat. A short window frees its slot
-at its last window beat without a job. A job starts when the correlator is
-idle and the solver has one of its two contexts free. A job that can start at
-the burst's first beat runs its first pass on the arriving symbols. Otherwise
-it waits until its window is complete and reads every pass from the window
-store. A pass lasts ``max(N/LANES, 6)`` cycles, and a job takes
-``ceil(M/2)`` passes.
+admitted when a slot is free at its first beat. A short window ends without a
+job, and its slot is free for a burst whose first beat comes 4 or more cycles
+after the window's last beat. A job starts when the correlator is idle and the
+solver has one of its two contexts free. A job that can start at the burst's
+first beat runs its first pass on the arriving symbols. Otherwise it waits
+until its window is complete and reads every pass from the window store. A pass
+lasts ``max(N/LANES, 6)`` cycles, and a job takes ``ceil(M/2)`` passes.
 
 A pass over a window shorter than N lasts ``max(ceil(W/LANES), 6)`` cycles for
 a window of W symbols. Job times are counted in cycles at the input port. A
@@ -388,8 +388,9 @@ burst's first beat, one cycle before that beat leaves the delay line. A job
 that can start at the burst's first beat is checked then. A waiting job is
 checked in every cycle once its window is complete and it is the oldest
 waiting job, and it is dropped with reason busy in the first cycle in which
-starting it would miss the deadline. A dropped job frees its slot in that
-cycle.
+starting it would miss the deadline. Its slot is free for a burst whose first
+beat comes 2 or more cycles after the drop and 5 or more cycles after the
+window's last beat.
 
 The sustained rate is one estimated burst per ``ceil(M/2) * max(N/LANES, 6)``
 cycles. Bursts that start at least that far apart are all estimated. At

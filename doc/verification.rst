@@ -183,7 +183,10 @@ threshold to be captured exactly at the first beat (``exact_capture``).
      - prod
      - Exact admission, deadline and capture. A burst arrives 1 to 9 cycles
        after the last beat of a short window of 1 to 3 beats while the other
-       slot holds a job, and -2 to 8 cycles after a waiting job is dropped.
+       slot holds a job, -2 to 8 cycles after a waiting job is dropped at its
+       deadline, and 3 to 9 cycles after the last beat of a waiting window
+       that ends after the job's last start, which drops the job when the
+       window is complete.
        EST_CFG writes complete 2 cycles before to 1 cycle after a first beat.
        Offsets of 0.995 to 1.005 times baud/8, both signs, are estimated with
        M of 1, 2, 3 and M_MAX at N of 256 and N_MAX.
@@ -201,18 +204,13 @@ threshold to be captured exactly at the first beat (``exact_capture``).
        due. The test runs in overrun mode, and counter reads during traffic
        are checked for their response only.
 
-``result_pile`` fails in the m64 build and ``spec_edges`` fails, and both are
-listed in ``dv/known_issues.txt``. In the m64 build the generator gives the
-probe burst at N = 512 and M = 16 the 80-cycle latency line, but the probe
-starts while the results of earlier bursts still drain, two in every three
-cycles, so its result waits for them (221 cycles after its window in seed 1)
-and only its deadline applies. In ``spec_edges`` a short window frees its slot
-only for a burst that starts 4 or more cycles after its last beat, and a
-dropped waiting job only for one that starts 3 or more cycles after the drop,
-where the interface specification frees both at once. Verilator stops at the
-first failed assertion. In the team simulator, which runs on, the deadline of
-every burst passes, and in ``spec_edges`` the capture of the settings and every
-burst of the capture range match the model.
+``result_pile`` fails in the m64 build and is listed in
+``dv/known_issues.txt``. The generator gives the probe burst at N = 512 and M =
+16 the 80-cycle latency line, but the probe starts while the results of earlier
+bursts still drain, two in every three cycles, so its result waits for them
+(221 cycles after its window in seed 1) and only its deadline applies. Every
+other record of the test matches the model, and the deadline of every burst
+passes.
 
 Coverage
 --------

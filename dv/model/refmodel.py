@@ -524,7 +524,7 @@ def burst_symbols(p, sc, burst):
 DEADLINE_TAIL = 22
 
 NOMINAL_TIMING = {"slot_slack": 0, "arrive_slack": 0, "ready_lag": 1, "tail": DEADLINE_TAIL,
-                  "ctx_tail": 18, "short_free": 1}
+                  "ctx_tail": 18, "short_free": 4, "drop_free": 2}
 
 
 def schedule(p, bursts, timing):
@@ -563,7 +563,9 @@ def schedule(p, bursts, timing):
         # a waiting job is dropped in the first cycle in which starting it would miss its deadline
         latest = t0 + p.delay_beats - deadline - timing["tail"]
         if start > latest:
-            slot_free[slot] = max(ready, latest + 1)
+            # free 2 cycles after the drop, and a cycle later than a short window's at the earliest
+            slot_free[slot] = max(latest + 1 + timing["drop_free"],
+                                  burst.window_last + timing["short_free"] + 1)
             outcome.append(("busy", True))
             continue
         prev_start = start

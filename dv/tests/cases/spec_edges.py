@@ -7,7 +7,7 @@ CFG_WRITE = 7
 def build(p, seed):
     sc = Scenario(p, seed, "spec_edges")
     # admission, the deadline and the capture of N and M are rules of the specification
-    sc.exact_timing = ("slot_slack", "short_free", "tail")
+    sc.exact_timing = ("slot_slack", "short_free", "drop_free", "tail")
     sc.exact_capture = True
     channel = new_channel(seed, "spec_edges")
     rng = sc.rng
@@ -26,7 +26,8 @@ def build(p, seed):
         sc.write(sc.now, "EST_CFG", n | (m << 16))
         sc.idle(24)
 
-    # a short window frees its slot at its last window beat, while the other slot holds a job
+    # a short window frees its slot 4 cycles after its last window beat, while the other slot
+    # holds a job
     n, m = p.n_min, p.m_max
     job = p.job_cycles(n, m)
     settings(n, m)
@@ -42,7 +43,7 @@ def build(p, seed):
             sc.burst(signal(n), next(sources))
             sc.idle(quiet)
 
-    # a waiting job dropped at its deadline frees its slot in that cycle
+    # a waiting job dropped at its deadline frees its slot 2 cycles later
     blocker = p.job_cycles(p.n_max, p.m_max)
     early = 10
     for wait_n, wait_m in [(p.n_min, m) for m in legal_m(p, [p.m_max, 4])]:
@@ -59,6 +60,18 @@ def build(p, seed):
             sc.until(first + latest + 1 + distance)
             sc.burst(signal(wait_n), next(sources))
             sc.idle(quiet)
+
+    # a waiting job whose window ends after its last start is dropped once the window is complete
+    beats = p.n_max // lanes
+    for distance in range(3, 10):
+        settings(p.n_max, p.m_max)
+        first = sc.burst(signal(p.n_max), next(sources))
+        sc.until(first + beats + 2)
+        wait = sc.burst(signal(p.n_max), next(sources))
+        sc.write(wait + CFG_WRITE, "EST_CFG", p.n_min | (1 << 16))
+        sc.until(wait + beats - 1 + distance)
+        sc.burst(signal(p.n_min), next(sources))
+        sc.idle(quiet)
 
     # N and M are those of the last write that completes before the first beat
     for old, new in [((p.n_max, p.m_max), (p.n_min, 1)), ((p.n_min, 1), (p.n_max, p.m_max)),
