@@ -154,10 +154,16 @@ At the top level the model finds an open decision by running the estimator
 schedule again for every timing offset from -8 to +8 cycles, one timing at a
 time and all of them together. A burst whose outcome changes under any offset
 is moved later. Trying only the two bounds is not enough, because a decision
-that follows a train of short bursts can flip at an offset in between and
-agree again at both bounds. A scenario can name the timings that the
-specification fixes (``exact_timing``), and it can ask for N, M and the
-threshold to be captured exactly at the first beat (``exact_capture``).
+that follows a train of short bursts can flip at an offset in between and agree
+again at both bounds. A scenario can name the timings that the specification
+fixes (``exact_timing``), and it can ask for N, M and the threshold to be
+captured exactly at the first beat (``exact_capture``). Every top-level
+scenario takes the admission of a burst to a free slot and the release of a
+slot by a short window or a dropped job as exact, as the interface
+specification gives their cycles. The release by an estimated job, which the
+specification leaves open, still moves with the other timings. The estimator
+testbench keeps every timing open, because its ingress stand-in admits and taps
+on its own timing.
 
 .. list-table::
    :header-rows: 1

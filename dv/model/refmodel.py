@@ -524,7 +524,7 @@ def burst_symbols(p, sc, burst):
 DEADLINE_TAIL = 22
 
 NOMINAL_TIMING = {"slot_slack": 0, "arrive_slack": 0, "ready_lag": 1, "tail": DEADLINE_TAIL,
-                  "ctx_tail": 18, "short_free": 4, "drop_free": 2}
+                  "ctx_tail": 18, "short_free": 4, "job_free": 0}
 
 
 def schedule(p, bursts, timing):
@@ -564,14 +564,14 @@ def schedule(p, bursts, timing):
         latest = t0 + p.delay_beats - deadline - timing["tail"]
         if start > latest:
             # free 2 cycles after the drop, and a cycle later than a short window's at the earliest
-            slot_free[slot] = max(latest + 1 + timing["drop_free"],
+            slot_free[slot] = max(latest + timing["short_free"] - 1,
                                   burst.window_last + timing["short_free"] + 1)
             outcome.append(("busy", True))
             continue
         prev_start = start
         corr_free = start + duration
         ctx_free[ctx] = start + duration + timing["ctx_tail"]
-        slot_free[slot] = start + duration
+        slot_free[slot] = start + duration + timing["job_free"]
         outcome.append(("est", True))
     return outcome
 

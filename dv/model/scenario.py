@@ -29,8 +29,9 @@ class Scenario:
         self.allow_fragile = False
         self.exact_deadline = False
         # schedule timings (keys of NOMINAL_TIMING) taken as exact, and settings captured
-        # exactly at the first beat
-        self.exact_timing = ()
+        # exactly at the first beat; the specification fixes admission and the release of a
+        # slot without a job
+        self.exact_timing = ("slot_slack", "short_free")
         self.exact_capture = False
         self.latency = {}
         self.notes = []

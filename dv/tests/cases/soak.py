@@ -198,7 +198,8 @@ def build(p, seed):
                 sc.write(sc.now + 2, "IRQ_EN", 0xFF)
                 sc.idle(40)
                 continue
-            sc.until(max(sc.now, stop))
+            # the quiet block also waits for the end of the last stall
+            sc.until(max(sc.now, stop, cycle))
             sc.idle(quiet)
         sc.end_checks()
         return sc

@@ -7,7 +7,7 @@ CFG_WRITE = 7
 def build(p, seed):
     sc = Scenario(p, seed, "spec_edges")
     # admission, the deadline and the capture of N and M are rules of the specification
-    sc.exact_timing = ("slot_slack", "short_free", "drop_free", "tail")
+    sc.exact_timing = ("slot_slack", "short_free", "job_free", "tail")
     sc.exact_capture = True
     channel = new_channel(seed, "spec_edges")
     rng = sc.rng

@@ -260,6 +260,8 @@ OPEN = {"boundary"}
 
 def build(p, seed, case, items):
     sc = Scenario(p, seed, case)
+    # the ingress stand-in admits and taps on its own timing, so no slot timing is exact
+    sc.exact_timing = ()
     current = None
     previous = None
     sc.idle(16)
