@@ -27,7 +27,7 @@ def build(p, seed):
     blocker = p.job_cycles(p.n_max, p.m_max)
     short_max = max(1, (p.n_min - 1) // lanes)
     # the latency figure is the production build's
-    probe_limit = LATENCY_LIMIT if lanes == 64 else -1
+    probe_limit = LATENCY_LIMIT if (lanes, p.n_max, p.m_max) == (64, 1024, 16) else -1
     offsets = (0, 1, -1, -4) if p.delay_beats < 256 else (0,)
 
     def signal(count):
