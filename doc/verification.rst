@@ -130,6 +130,12 @@ the outcome that the design shows first (a job start, or the job end) and
 then expects the model's result for that outcome, so a job started at the last
 cycle the design allows must still push its result by the deadline.
 
+The reuse test sweeps a one-beat burst across the cycle in which a job of
+N_MIN and M_MAX frees its slot, so that one of the bursts takes the slot while
+the job's last lag pairs are still in the correlator. It runs with
+``+tap_lat=1``, which taps the first beat a cycle after admission as the
+ingress does, one cycle sooner than the other tests.
+
 The top-level test ``deadline_edge`` leaves no decision open. Its model takes
 the deadline rule of the specification as exact and keeps every other timing
 8 cycles from its boundary. Each waiting job waits behind a job of N_MAX and
@@ -140,6 +146,77 @@ the largest M that still lets the job wait for the correlator. A limit one
 cycle off in either direction changes the outcome of one burst of each sweep,
 which the record comparison reports. The m4 build has no such test, because
 none of its waiting jobs can reach the edge while it waits for the correlator.
+
+Top-level stress tests
+----------------------
+
+At the top level the model finds an open decision by running the estimator
+schedule again for every timing offset from -8 to +8 cycles, one timing at a
+time and all of them together. A burst whose outcome changes under any offset
+is moved later. Trying only the two bounds is not enough, because a decision
+that follows a train of short bursts can flip at an offset in between and agree
+again at both bounds. A scenario can name the timings that the specification
+fixes (``exact_timing``), and it can ask for N, M and the threshold to be
+captured exactly at the first beat (``exact_capture``). Every top-level
+scenario takes the admission of a burst to a free slot and the release of a
+slot by a short window or a dropped job as exact, as the interface
+specification gives their cycles. The release by an estimated job, which the
+specification leaves open, still moves with the other timings. The estimator
+testbench keeps every timing open, because its ingress stand-in admits and taps
+on its own timing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - test
+     - builds
+     - stimulus
+   * - ``result_pile``
+     - prod, m64, l16
+     - A job of N_MAX and M_MAX starts on arrival. A waiting job follows, 0,
+       1, -1 or -4 cycles from its deadline edge (0 only in the m64 and l16
+       builds), with N_MIN or 512 symbols and M_MAX, with 512 symbols and 16
+       where M_MAX is larger, or with N_MIN symbols and M of 1 or 3. Bursts of
+       1 to 3 beats and windows of N_MIN to 2N go at the highest rate around
+       both, so that the results of short and refused bursts queue behind the
+       two.
+       At N = 512 and M = 16 a burst that finds the estimator idle right after
+       the queue carries the 80-cycle latency line in the production build.
+       The test ends with one-beat bursts at the highest rate for as long as a
+       job of N_MAX and M_MAX takes. The schedule is exact for the deadline.
+   * - ``spec_edges``
+     - prod
+     - Exact admission, deadline and capture. A burst arrives 1 to 9 cycles
+       after the last beat of a short window of 1 to 3 beats while the other
+       slot holds a job, -2 to 8 cycles after a waiting job is dropped at its
+       deadline, and 3 to 9 cycles after the last beat of a waiting window
+       that ends after the job's last start, which drops the job when the
+       window is complete.
+       EST_CFG writes complete 2 cycles before to 1 cycle after a first beat.
+       Offsets of 0.995 to 1.005 times baud/8, both signs, are estimated with
+       M of 1, 2, 3 and M_MAX at N of 256 and N_MAX.
+   * - ``soak``
+     - prod, l16
+     - Phases of bursts at the highest rate with every legal N, M from 1 to
+       M_MAX, thresholds from 0 to 0xFFFF, every last-beat lane count, signal,
+       noise, zero and clipped windows, every framing error of the interface
+       specification, stalls of 1 to 32 cycles and long enough to overrun the
+       buffer, and APB traffic while bursts run (source table writes and reads
+       of entries that no burst uses, counter, STATUS and TBL_VALID reads, and
+       settings writes). Quiet blocks between phases change the output
+       settings, write the source table entries of the bursts, clear the
+       valid bits and STATUS. A reset falls in an open burst with output still
+       due. The test runs in overrun mode, and counter reads during traffic
+       are checked for their response only.
+
+``result_pile`` fails in the m64 build and is listed in
+``dv/known_issues.txt``. The generator gives the probe burst at N = 512 and M =
+16 the 80-cycle latency line, but the probe starts while the results of earlier
+bursts still drain, two in every three cycles, so its result waits for them
+(221 cycles after its window in seed 1) and only its deadline applies. Every
+other record of the test matches the model, and the deadline of every burst
+passes.
 
 Coverage
 --------
@@ -658,9 +735,15 @@ Estimator latency
 
 The tasks of ``formal/latency/latency.sby`` bound the time from the window's
 last z beat at the bcr_xcorr input to the burst's result in the NCO's result
-queue (``o_res_push`` of bcr_solve), for a burst whose job starts on its first
-z beat, that is a burst that finds the estimator idle. With B window beats
-(N/LANES for a full window) the bound is
+queue (``o_res_push`` of bcr_solve), for a burst that finds the estimator idle.
+Such a burst's job starts on its first z beat, and the result of the burst
+before it is already in the queue, so no earlier result is outstanding. A job
+that starts on arrival behind results that are still draining waits for them,
+because results are pushed in burst order, and the bound does not apply to it.
+Every burst, idle or not, must have its result at the head of the queue when
+its first beat leaves the delay line, which ``a_result_ready_at_first_beat``
+and ``a_result_seq_matches`` of bcr_top check in every top-level test. With
+B window beats (N/LANES for a full window) the bound is
 
 .. code-block:: text
 
@@ -677,14 +760,15 @@ is 8 x 8 - 8 + 18 + 4 = 78 cycles, against the 80 beats of the requirement, and
 
 The harness (``latency_check.sv``) holds bcr_xcorr and bcr_solve of a small
 build, driven by a model of the ingress tap: one window beat a cycle, first
-beats at least START_SPACING cycles apart, N from N_MIN to N_MAX in steps of 64,
-M from 1 to M_MAX, a window that ends at N/LANES beats or earlier, and the
+beats at least START_SPACING cycles apart, N from N_MIN to N_MAX in steps of
+64, M from 1 to M_MAX, a window that ends at N/LANES beats or earlier, and the
 descriptor with the window's last beat. A burst may be refused at any first
 beat, and is admitted only to a free slot. The z beats follow the tap by two
 cycles, as in bcr_pow4. The burst's time stamp is free, so the deadline check
-may drop any queued job. The result queue is assumed never to fill, which the
-NCO's pops ensure and ``a_result_not_full`` of bcr_solve checks in simulation.
-A free input picks the burst that is followed, so every burst is covered.
+may drop any queued job. The deadline is therefore not part of the proof. The
+result queue is assumed never to fill, which the NCO's pops ensure and
+``a_result_not_full`` of bcr_solve checks in simulation. A free input picks the
+burst that is followed from those that find the estimator idle.
 
 The datapath is cut, so the proof is of the control only. These signals are
 replaced by values that are free in every cycle:
@@ -840,7 +924,7 @@ a checker under ``formal/``. The bind files are listed in the test directory's
 Note that ``a_sum_kept`` skips a cycle whose rows hold x, which the team
 simulator shows before the first beat. The latency proof follows one burst
 chosen by a free input, while bcr_latency_sva follows every burst that finds
-the estimator idle, with the same bound.
+the estimator idle, with the same bound and the same test for idle.
 
 Each new check was seen to fail once against a copy of the design with a
 deliberate test bug, never against the product.

@@ -520,8 +520,11 @@ def burst_symbols(p, sc, burst):
 
 # estimator schedule
 
-NOMINAL_TIMING = {"slot_slack": 0, "arrive_slack": 0, "ready_lag": 1, "tail": 22,
-                  "ctx_tail": 18, "short_free": 1}
+# cycles of the estimator's front and back ends in the deadline rule
+DEADLINE_TAIL = 22
+
+NOMINAL_TIMING = {"slot_slack": 0, "arrive_slack": 0, "ready_lag": 1, "tail": DEADLINE_TAIL,
+                  "ctx_tail": 18, "short_free": 4, "job_free": 0}
 
 
 def schedule(p, bursts, timing):
@@ -560,13 +563,15 @@ def schedule(p, bursts, timing):
         # a waiting job is dropped in the first cycle in which starting it would miss its deadline
         latest = t0 + p.delay_beats - deadline - timing["tail"]
         if start > latest:
-            slot_free[slot] = max(ready, latest + 1)
+            # free 2 cycles after the drop, and a cycle later than a short window's at the earliest
+            slot_free[slot] = max(latest + timing["short_free"] - 1,
+                                  burst.window_last + timing["short_free"] + 1)
             outcome.append(("busy", True))
             continue
         prev_start = start
         corr_free = start + duration
         ctx_free[ctx] = start + duration + timing["ctx_tail"]
-        slot_free[slot] = start + duration
+        slot_free[slot] = start + duration + timing["job_free"]
         outcome.append(("est", True))
     return outcome
 
@@ -581,25 +586,47 @@ def schedule_variants():
     for delta in (-MARGIN, MARGIN):
         variants.append({key: value + delta for key, value in NOMINAL_TIMING.items()})
     # the deadline and the arrival test move together when the front end is longer
-    variants.append(dict(NOMINAL_TIMING, arrive_slack=-MARGIN, ready_lag=1 + MARGIN, tail=22 + MARGIN))
-    variants.append(dict(NOMINAL_TIMING, arrive_slack=MARGIN, ready_lag=1 - MARGIN, tail=22 - MARGIN))
+    variants.append(dict(NOMINAL_TIMING, arrive_slack=-MARGIN, ready_lag=1 + MARGIN,
+                         tail=DEADLINE_TAIL + MARGIN))
+    variants.append(dict(NOMINAL_TIMING, arrive_slack=MARGIN, ready_lag=1 - MARGIN,
+                         tail=DEADLINE_TAIL - MARGIN))
     return variants
 
 
-def exact_deadline_variants():
-    # the deadline is a rule of the specification, so only the other timings move
+def swept_variants():
+    # every offset up to MARGIN, one timing at a time, because a decision that depends on a
+    # train of earlier ones can flip at an offset between the bounds and agree at both
+    variants = [dict(NOMINAL_TIMING)]
+    for delta in range(-MARGIN, MARGIN + 1):
+        if delta == 0:
+            continue
+        for key in NOMINAL_TIMING:
+            variants.append(dict(NOMINAL_TIMING, **{key: NOMINAL_TIMING[key] + delta}))
+        variants.append({key: value + delta for key, value in NOMINAL_TIMING.items()})
+        variants.append(dict(NOMINAL_TIMING, arrive_slack=-delta, ready_lag=1 + delta,
+                             tail=DEADLINE_TAIL + delta))
+    return variants
+
+
+def exact_variants(keys):
+    # timings that the specification fixes stay at their nominal values, and only the
+    # others move
     variants = []
-    for timing in schedule_variants():
-        timing = dict(timing, tail=NOMINAL_TIMING["tail"])
+    for timing in swept_variants():
+        timing = dict(timing, **{key: NOMINAL_TIMING[key] for key in keys})
         if timing not in variants:
             variants.append(timing)
     return variants
 
 
+def exact_deadline_variants():
+    return exact_variants(["tail"])
+
+
 def robust_schedule(p, bursts, variants=None):
     nominal = schedule(p, bursts, NOMINAL_TIMING)
     fragile = set()
-    for timing in (variants or schedule_variants())[1:]:
+    for timing in (variants or swept_variants())[1:]:
         other = schedule(p, bursts, timing)
         fragile.update(k for k, (a, b) in enumerate(zip(nominal, other)) if a[0] != b[0])
     return nominal, sorted(fragile)
@@ -666,7 +693,10 @@ class Model:
         self.fragile = []
         for segment in range(segments + 1):
             members = [b for b in bursts if b.segment == segment]
-            variants = exact_deadline_variants() if getattr(sc, "exact_deadline", False) else None
+            exact = set(getattr(sc, "exact_timing", ()))
+            if getattr(sc, "exact_deadline", False):
+                exact.add("tail")
+            variants = exact_variants(sorted(exact)) if exact else None
             nominal, fragile = robust_schedule(p, members, variants)
             for burst, (result, admitted) in zip(members, nominal):
                 burst.admitted = admitted
@@ -728,7 +758,8 @@ class Model:
             for burst in bursts:
                 if burst.segment != segment:
                     continue
-                if est_keys & set(changed) and abs(burst.t0 - op.done) < MARGIN:
+                exact = getattr(self.sc, "exact_capture", False)
+                if est_keys & set(changed) and abs(burst.t0 - op.done) < MARGIN and not exact:
                     raise ModelError(f"write to 0x{op.addr:03x} done at {op.done} meets burst at {burst.t0}")
                 if set(changed) - est_keys and \
                         op.done - p.delay_beats - 32 - MARGIN < burst.t0 < op.done + MARGIN:

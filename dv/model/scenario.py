@@ -28,6 +28,11 @@ class Scenario:
         self.mode = "exact"
         self.allow_fragile = False
         self.exact_deadline = False
+        # schedule timings (keys of NOMINAL_TIMING) taken as exact, and settings captured
+        # exactly at the first beat; the specification fixes admission and the release of a
+        # slot without a job
+        self.exact_timing = ("slot_slack", "short_free")
+        self.exact_capture = False
         self.latency = {}
         self.notes = []
         self.extra = {}

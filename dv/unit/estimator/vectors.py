@@ -13,7 +13,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 from channel import Channel  # noqa: E402
 from gen import beats_hex  # noqa: E402
 from params import Params  # noqa: E402
-from refmodel import (REASON_BUSY, REASON_NONE, REASON_QUALITY, FragileSchedule,  # noqa: E402
+from refmodel import (DEADLINE_TAIL, REASON_BUSY, REASON_NONE, REASON_QUALITY, FragileSchedule,  # noqa: E402
                       Model, burst_symbols, estimate_windows, lag_sums, pow4, schedule,
                       schedule_variants)
 from scenario import Scenario, noise_burst, signal_burst, zero_burst  # noqa: E402
@@ -229,7 +229,7 @@ def plan_boundary(pl, count):
         for _ in range(50):
             n = int(rng.choice(legal_n(p)))
             m = int(rng.integers(1, p.m_max + 1))
-            edge = first + p.job_cycles(n, m) + 22 - p.delay_beats
+            edge = first + p.job_cycles(n, m) + DEADLINE_TAIL - p.delay_beats
             if edge >= lowest:
                 break
         spacing = max(beats, EARLY_START, edge + index % 25 - 12)
@@ -238,9 +238,21 @@ def plan_boundary(pl, count):
         pl.items[-1].update(own=True, early=True)
 
 
+def plan_reuse(pl, count):
+    # a one-beat burst swept across the cycle in which a job of several passes frees its slot, so
+    # that one of them takes the slot while the job's last lag pairs are still in the correlator
+    p = pl.p
+    n = p.n_min
+    beats = n // p.lanes
+    job = p.job_cycles(n, p.m_max)
+    for index in range(count):
+        pl.add(pl.tone(n, snr_db=20.0), n, p.m_max, gap=pl.quiet())
+        pl.add(pl.tone(p.lanes, snr_db=20.0), n, p.m_max, gap=job - beats - 8 + index % 17)
+
+
 PLANS = {"normal": plan_normal, "edge": plan_edge, "short": plan_short, "quality": plan_quality,
          "b2b": plan_b2b, "deadline": plan_deadline, "mixed": plan_mixed,
-         "boundary": plan_boundary}
+         "boundary": plan_boundary, "reuse": plan_reuse}
 OPEN = {"boundary"}
 
 
@@ -248,6 +260,8 @@ OPEN = {"boundary"}
 
 def build(p, seed, case, items):
     sc = Scenario(p, seed, case)
+    # the ingress stand-in admits and taps on its own timing, so no slot timing is exact
+    sc.exact_timing = ()
     current = None
     previous = None
     sc.idle(16)
