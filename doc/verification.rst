@@ -258,10 +258,9 @@ entry without a reason and on an entry that matches no point.
        counts it, although the assertions that use the property are checked in
        both simulators. The target fails if one of these points is ever hit.
 
-The figures below were measured by ``make coverage`` after a run of all 204
-tests in Verilator with coverage. The target is 90% of lines and of branches,
-and both totals meet it. Without the property waiver the line total is 84.6%
-(1857 of 2194), while the branch total is unchanged.
+The figures below were measured by ``make coverage`` in the CI run of a
+clean clone, after all 244 Verilator test runs with coverage. The target is
+90% of lines and of branches, and both totals meet it.
 
 .. list-table::
    :header-rows: 1
@@ -278,20 +277,20 @@ and both totals meet it. Without the property waiver the line total is 84.6%
      - 4/4
      - 100.0
    * - ``rtl/bcr_cpe.sv``
-     - 64/65
-     - 98.5
-     - 17/18
-     - 94.4
+     - 50/50
+     - 100.0
+     - 12/12
+     - 100.0
    * - ``rtl/bcr_cpe_delay.sv``
      - 13/13
      - 100.0
      - 8/8
      - 100.0
    * - ``rtl/bcr_cpe_pow4.sv``
-     - 14/18
-     - 77.8
-     - 4/8
-     - 50.0
+     - 6/6
+     - 100.0
+     - 0/0
+     - 100.0
    * - ``rtl/bcr_cpe_track.sv``
      - 74/74
      - 100.0
@@ -303,14 +302,14 @@ and both totals meet it. Without the property waiver the line total is 84.6%
      - 2/2
      - 100.0
    * - ``rtl/bcr_delay_line.sv``
-     - 26/26
+     - 10/10
      - 100.0
-     - 14/14
+     - 6/6
      - 100.0
    * - ``rtl/bcr_egress.sv``
-     - 116/116
+     - 115/115
      - 100.0
-     - 38/38
+     - 36/36
      - 100.0
    * - ``rtl/bcr_egress_slots.sv``
      - 66/66
@@ -323,30 +322,30 @@ and both totals meet it. Without the property waiver the line total is 84.6%
      - 50/50
      - 100.0
    * - ``rtl/bcr_nco.sv``
-     - 39/40
-     - 97.5
-     - 17/18
-     - 94.4
+     - 20/20
+     - 100.0
+     - 12/12
+     - 100.0
    * - ``rtl/bcr_nco_lut.sv``
      - 17/17
      - 100.0
      - 0/0
-     - -
+     - 100.0
    * - ``rtl/bcr_nco_phase.sv``
      - 42/50
      - 84.0
      - 14/14
      - 100.0
    * - ``rtl/bcr_nco_rot.sv``
-     - 10/12
-     - 83.3
-     - 2/4
-     - 50.0
+     - 8/8
+     - 100.0
+     - 0/0
+     - 100.0
    * - ``rtl/bcr_pow4.sv``
-     - 108/114
-     - 94.7
-     - 26/28
-     - 92.9
+     - 132/132
+     - 100.0
+     - 27/30
+     - 90.0
    * - ``rtl/bcr_ram_1p.sv``
      - 8/8
      - 100.0
@@ -358,14 +357,19 @@ and both totals meet it. Without the property waiver the line total is 84.6%
      - 10/10
      - 100.0
    * - ``rtl/bcr_regs.sv``
-     - 130/132
+     - 132/134
      - 98.5
-     - 14/14
+     - 16/16
+     - 100.0
+   * - ``rtl/bcr_side_pipe.sv``
+     - 9/9
+     - 100.0
+     - 2/2
      - 100.0
    * - ``rtl/bcr_solve.sv``
-     - 154/154
+     - 161/161
      - 100.0
-     - 62/62
+     - 64/64
      - 100.0
    * - ``rtl/bcr_solve_dot.sv``
      - 29/29
@@ -403,9 +407,9 @@ and both totals meet it. Without the property waiver the line total is 84.6%
      - 2/2
      - 100.0
    * - ``rtl/bcr_xcorr.sv``
-     - 259/259
+     - 289/289
      - 100.0
-     - 106/106
+     - 112/112
      - 100.0
    * - ``rtl/bcr_xcorr_acc.sv``
      - 6/6
@@ -416,17 +420,17 @@ and both totals meet it. Without the property waiver the line total is 84.6%
      - 9/9
      - 100.0
      - 0/0
-     - -
+     - 100.0
    * - ``rtl/bcr_xcorr_mac.sv``
      - 118/120
      - 98.3
      - 18/18
      - 100.0
-   * - **total**
-     - 1857/1883
-     - 98.6
-     - 578/588
-     - 98.3
+   * - total
+     - 1869/1881
+     - 99.4
+     - 565/568
+     - 99.5
 
 The packages (``bcr_pkg.sv``, ``bcr_sincos_pkg.sv``, ``bcr_solve_pkg.sv`` and
 ``bcr_xcorr_pkg.sv``) hold no point. The uncovered places are these.
@@ -437,20 +441,18 @@ The packages (``bcr_pkg.sv``, ``bcr_sincos_pkg.sv``, ``bcr_solve_pkg.sv`` and
 
    * - place
      - what is not reached
-   * - ``bcr_cpe_pow4.sv`` 21-35, ``bcr_pow4.sv`` 57-71,
-       ``bcr_nco_rot.sv`` 17-21
-     - the saturating arms of the rounding and saturation functions
-   * - ``bcr_cpe.sv`` 62-63, ``bcr_nco.sv`` 35-36
-     - the full-beat arm of ``lane_count`` (not the last beat, or a lane count
-       of 0 or above LANES)
+   * - ``bcr_pow4.sv`` 71-80
+     - the saturating arms of its rounding and saturation functions
    * - ``bcr_nco_phase.sv`` 30-37
      - every arm of ``times_small``
-   * - ``bcr_regs.sv`` 330-331
+   * - ``bcr_regs.sv`` 338-339
      - the saturation of an event counter at its maximum
    * - ``bcr_xcorr_mac.sv`` 49-50
      - one arm of the ``hist_r`` shift
 
-Why each place is not reached has not been examined yet. Note that
+The saturation of bcr_cpe_pow4 and bcr_nco_rot is the shared ``saturate``
+function of ``bcr_pkg``, which holds no point, so its unreached arms are not
+listed. Why each place is not reached has not been examined yet. Note that
 ``times_small`` is called only with the loop index as its factor, so its arms
 may have been folded away by Verilator rather than left unexercised.
 
@@ -1006,11 +1008,11 @@ compared as in the RTL run.
 has two states, so there the X checks cannot fail, and only the run in the
 team simulator shows an unknown output.
 
-The production netlist was measured by ``make gate`` on a shared machine.
-Synthesis took 225 s and the simulation of ``smoke`` 16 s. The run passed:
-every beat, APB response and port check matched, and every control output
-was known in every cycle after the end of reset. The netlist has 1,528,094
-cells.
+The production netlist of the release RTL was measured by ``make gate`` on
+the eight-core machine while a layout ran beside it. Synthesis took 647 s and
+the simulation of ``smoke`` 32 s. The run passed: every beat, APB response
+and port check matched (902 checks), and every control output was known in
+every cycle after the end of reset. The netlist has 1,505,187 cells.
 
 Before bcr_egress reset its ``tlast`` and ``tuser`` registers, the same run
 failed its X checks on o_m_tlast and the o_m_tuser flags, which were x from
@@ -1023,13 +1025,13 @@ measured here.
 CI time
 -------
 
-``.ci/run`` on a clean clone, with an empty ``HOME``, passed in 683 s
-(11.4 min) on the eight-core build machine, with no other job running. That
-covers the package installs and ``make -k ci`` with its 472 test runs in
-both simulators, the coverage report, the 13 proof tasks of ``make formal``
-(the longest, the bounded ingress proof, took 199 s) and the 30 mutants. The
-steps were not timed one by one. The CI limit is 120 minutes and the aim is
-30 minutes.
+``.ci/run`` on a clean clone, with an empty ``HOME``, passed in 843 s
+(14 min) on the eight-core build machine, while a layout, a proof run and a
+gate-level run took cores beside it. That covers the package installs and
+``make -k ci`` with its 488 test runs in both simulators, the coverage
+report, the 15 proof tasks of ``make formal`` (the longest, the bounded
+ingress proof, took 278 s) and the 30 mutants. The steps were not timed one
+by one. The CI limit is 120 minutes and the aim is 30 minutes.
 
 Coverage instrumentation made the Verilator build of ``dv/unit/solve`` about
 14% longer (69 s against 60 s) and its 26 runs about 2% longer, so ``make
