@@ -654,8 +654,7 @@ eight at a time on the shared eight-core machine (load average between 10 and
      - 3
 
 The tasks banks7 and banks9 were added to the CI set after that measurement.
-They were run on their own with sby, not through ``make formal``, and both
-passed in under a second.
+In the CI run of the release both passed in 2 seconds, with the other 13.
 
 The ingress proof in CI is bounded at 16 cycles. Its properties are those of
 the lanes8 task, which is bounded at 18 cycles, so a failure that first shows
@@ -665,10 +664,12 @@ cycle 16 after 16 minutes, so it was cut to 18.
 
 ``make formal-full`` runs the CI set with the ingress proof at 18 cycles in
 place of 16, and adds five tasks. The table lists the longer ingress run and
-the five. They were measured by ``make formal-full`` with eight tasks at a time
-on the shared eight-core machine (load average between 11 and 16). All 18 tasks
-passed, in 10 minutes in all. An earlier run under a load average near 30 took
-16 minutes.
+the five. They were measured by ``make formal-full`` on the release RTL, with
+eight tasks at a time on the eight-core machine while a layout, a CI run and
+a gate-level run took cores beside it. The run took 18 minutes. Every task
+passed but cover64, which stopped with an error when the disk filled. That
+task was then run again on its own with sby, with the same files, and
+passed.
 
 .. list-table::
    :header-rows: 1
@@ -687,42 +688,42 @@ passed, in 10 minutes in all. An earlier run under a load average near 30 took
      - 18
      - abc bmc3
      - PASS
-     - 555
+     - 1122
    * - ``formal/nco/nco_continuity.sby``
      - lanes16
      - bmc
      - 6
      - smtbmc bitwuzla
      - PASS
-     - 87
+     - 73
    * - ``formal/nco/nco_continuity.sby``
      - bmc8
      - bmc
      - 8
      - smtbmc bitwuzla
      - PASS
-     - 107
+     - 181
    * - ``formal/latency/latency.sby``
      - l64
      - bmc
      - 36
      - abc bmc3
      - PASS
-     - 229
+     - 345
    * - ``formal/latency/latency.sby``
      - l32
      - bmc
      - 37
      - abc bmc3
      - PASS
-     - 198
+     - 333
    * - ``formal/latency/latency.sby``
      - cover64
      - cover
      - 28
      - smtbmc yices
      - PASS
-     - 591
+     - 442
 
 The 16-lane continuity induction was run once outside the target and passed
 after 12 minutes, which is too long for the set, so lanes16 is a bounded run of
