@@ -782,7 +782,7 @@ replaced by values that are free in every cycle:
 
    * - cut
      - what goes with it
-   * - ``acc_nxt`` in bcr_xcorr_mac
+   * - ``acc_next`` in bcr_xcorr_mac
      - the lag sums, with the products, the adder trees and the accumulators
    * - ``pass_done`` in bcr_solve
      - the estimate, quality and flags of bcr_solve_pass, with its CORDICs,

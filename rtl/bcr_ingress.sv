@@ -103,8 +103,8 @@ module bcr_ingress
   logic             open_r;
   logic             discard_r;
   logic [GAP_W-1:0] gap_r;
-  logic             open_nxt;
-  logic             discard_nxt;
+  logic             open_next;
+  logic             discard_next;
   logic             in_start;
   logic             spacing_ok;
   logic             take_start;
@@ -121,16 +121,16 @@ module bcr_ingress
                     || (in_valid_r && !in_user_r.start && !open_r && !discard_r);
 
   always_comb begin
-    open_nxt    = open_r;
-    discard_nxt = discard_r;
+    open_next    = open_r;
+    discard_next = discard_r;
     if (!in_valid_r) begin
-      open_nxt = 1'b0;
+      open_next = 1'b0;
     end else if (in_user_r.start) begin
-      open_nxt    = spacing_ok && !in_last_r;
-      discard_nxt = !spacing_ok && !in_last_r;
+      open_next    = spacing_ok && !in_last_r;
+      discard_next = !spacing_ok && !in_last_r;
     end else if (in_last_r) begin
-      open_nxt    = 1'b0;
-      discard_nxt = 1'b0;
+      open_next    = 1'b0;
+      discard_next = 1'b0;
     end
   end
 
@@ -140,8 +140,8 @@ module bcr_ingress
       discard_r <= 1'b0;
       gap_r     <= GAP_W'(START_SPACING);
     end else begin
-      open_r    <= open_nxt;
-      discard_r <= discard_nxt;
+      open_r    <= open_next;
+      discard_r <= discard_next;
       if (take_start) begin
         gap_r <= GAP_W'(1);
       end else if (!spacing_ok) begin

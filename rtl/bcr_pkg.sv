@@ -81,7 +81,7 @@ package bcr_pkg;
   localparam int SOLVE_PASS_MIN = 6;
   localparam int PASS_CYCLES_MAX = max2(WIN_BEATS_MAX, SOLVE_PASS_MIN);
   localparam int FRONT_CYCLES = 4;
-  localparam int BACK_CYCLES = 18;
+  localparam int BACK_CYCLES = 19;
   localparam int DELAY_MARGIN = 32;
   localparam int DELAY_BEATS = PASSES_MAX * PASS_CYCLES_MAX + DELAY_MARGIN;
   localparam int DELAY_W = $clog2(DELAY_BEATS);

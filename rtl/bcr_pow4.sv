@@ -111,9 +111,9 @@ module bcr_pow4
   end
 
   // first squaring
-  sq_beat_t                   sq_nxt;
+  sq_beat_t                   sq_next;
   sq_beat_t                   sq_r;
-  sd_beat_t                   sd_nxt;
+  sd_beat_t                   sd_next;
   sd_beat_t                   sd_r;
   logic                       sq_valid_r;
   tap_side_t                  sq_side_r;
@@ -132,18 +132,18 @@ module bcr_pow4
         b = SQ1_W'(r.q);
         sq_i = saturate_sq(a * a - b * b + SQ_HALF);
         sq_q = saturate_sq(((a * b) <<< 1) + SQ_HALF);
-        sq_nxt[pol][lane].i = sq_i;
-        sq_nxt[pol][lane].q = sq_q;
+        sq_next[pol][lane].i = sq_i;
+        sq_next[pol][lane].q = sq_q;
 
         // operands of the second real part, i^2 - q^2 = (i + q)(i - q)
-        sd_nxt[pol][lane].sum = sd_t'(sq_i) + sd_t'(sq_q);
-        sd_nxt[pol][lane].diff = sd_t'(sq_i) - sd_t'(sq_q);
+        sd_next[pol][lane].sum = sd_t'(sq_i) + sd_t'(sq_q);
+        sd_next[pol][lane].diff = sd_t'(sq_i) - sd_t'(sq_q);
 
         // An unused lane squares to zero, so it is cleared after the arithmetic, which takes the
         // lane count decode off the head of the path.
         if (!tap_lane_on[lane]) begin
-          sq_nxt[pol][lane] = '0;
-          sd_nxt[pol][lane] = '0;
+          sq_next[pol][lane] = '0;
+          sd_next[pol][lane] = '0;
         end
       end
     end
@@ -158,14 +158,14 @@ module bcr_pow4
   end
 
   always_ff @(posedge i_clk) begin
-    sq_r      <= sq_nxt;
-    sd_r      <= sd_nxt;
+    sq_r      <= sq_next;
+    sd_r      <= sd_next;
     sq_side_r <= i_tap_side;
     sq_beat_r <= tap_beat[WIN_BEAT_W-1:0];
   end
 
   // second squaring
-  zbeat_t                     z_nxt;
+  zbeat_t                     z_next;
   zbeat_t                     z_r;
   logic                       z_valid_r;
   tap_side_t                  z_side_r;
@@ -187,11 +187,11 @@ module bcr_pow4
         z_i  = saturate_z(sum * diff + Z_HALF);
         z_q  = saturate_z(((a * b) <<< 1) + Z_HALF);
         if (pol == 0) begin
-          z_nxt.x[lane].i = z_i;
-          z_nxt.x[lane].q = z_q;
+          z_next.x[lane].i = z_i;
+          z_next.x[lane].q = z_q;
         end else begin
-          z_nxt.y[lane].i = z_i;
-          z_nxt.y[lane].q = z_q;
+          z_next.y[lane].i = z_i;
+          z_next.y[lane].q = z_q;
         end
       end
     end
@@ -206,7 +206,7 @@ module bcr_pow4
   end
 
   always_ff @(posedge i_clk) begin
-    z_r      <= z_nxt;
+    z_r      <= z_next;
     z_side_r <= sq_side_r;
     z_beat_r <= sq_beat_r;
   end
@@ -321,18 +321,18 @@ module bcr_pow4
   end
 
   // window energy
-  logic [C0_W-1:0] c0_nxt;
+  logic [C0_W-1:0] c0_next;
 
   bcr_xcorr_acc #(
       .W(C0_W)
   ) u_c0_acc (
-      .i_clk    (i_clk),
-      .i_add    (c0_pair_valid_r),
-      .i_clear  (c0_pair_valid_r && c0_pair_first_r),
-      .i_sum    (c0_pair_r[0]),
-      .i_carry  (c0_pair_r[1]),
-      .o_acc_nxt(c0_nxt),
-      .o_acc    (o_c0)
+      .i_clk     (i_clk),
+      .i_add     (c0_pair_valid_r),
+      .i_clear   (c0_pair_valid_r && c0_pair_first_r),
+      .i_sum     (c0_pair_r[0]),
+      .i_carry   (c0_pair_r[1]),
+      .o_acc_next(c0_next),
+      .o_acc     (o_c0)
   );
 
   // checks
@@ -343,7 +343,7 @@ module bcr_pow4
   logic [SHADOW_W-1:0] shadow_beat_a_r;
   logic [SHADOW_W-1:0] shadow_beat_b_r;
   logic [SHADOW_W-1:0] shadow_acc_r;
-  logic [SHADOW_W-1:0] shadow_acc_nxt;
+  logic [SHADOW_W-1:0] shadow_acc_next;
 
   always_comb begin
     shadow_beat = '0;
@@ -355,7 +355,7 @@ module bcr_pow4
     end
   end
 
-  assign shadow_acc_nxt = (c0_pair_first_r ? '0 : shadow_acc_r) + shadow_beat_b_r;
+  assign shadow_acc_next = (c0_pair_first_r ? '0 : shadow_acc_r) + shadow_beat_b_r;
 
   logic sd_match;
 
@@ -373,13 +373,13 @@ module bcr_pow4
     shadow_beat_a_r <= shadow_beat;
     shadow_beat_b_r <= shadow_beat_a_r;
     if (c0_pair_valid_r) begin
-      shadow_acc_r <= shadow_acc_nxt;
+      shadow_acc_r <= shadow_acc_next;
     end
   end
 
   property p_c0_headroom;
     @(posedge i_clk) disable iff (!i_rst_n)
-        c0_pair_valid_r |-> (shadow_acc_nxt == SHADOW_W'(c0_nxt));
+        c0_pair_valid_r |-> (shadow_acc_next == SHADOW_W'(c0_next));
   endproperty
 
   // o_c0 holds the window's energy C0_LAT cycles after its last z beat

@@ -105,12 +105,12 @@ module bcr_solve
   // carries all a job needs from then on. Its estimate waits in the done queue, and jobs_open_r
   // keeps the number of jobs between start and push within the depth of that queue.
   logic       [ CONTEXTS-1:0] ctx_valid_r;
-  logic       [ CONTEXTS-1:0] ctx_valid_nxt;
+  logic       [ CONTEXTS-1:0] ctx_valid_next;
   logic       [    SEQ_W-1:0] ctx_seq_r      [CONTEXTS];
   logic       [      M_W-1:0] ctx_m_r        [CONTEXTS];
   logic       [   PASS_W-1:0] ctx_pass_r     [CONTEXTS];
   logic       [  JOB_PTR_W:0] jobs_open_r;
-  logic       [  JOB_PTR_W:0] jobs_open_nxt;
+  logic       [  JOB_PTR_W:0] jobs_open_next;
   logic                       ctx_free_r;
   logic       [ CONTEXTS-1:0] lag_hit;
   logic       [ CONTEXTS-1:0] end_hit;
@@ -165,11 +165,11 @@ module bcr_solve
 
   always_comb begin
     for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
-      ctx_valid_nxt[ctx] = ctx_valid_r[ctx];
+      ctx_valid_next[ctx] = ctx_valid_r[ctx];
       if (i_job_valid && (int'(job_ctx) == ctx)) begin
-        ctx_valid_nxt[ctx] = 1'b1;
+        ctx_valid_next[ctx] = 1'b1;
       end else if ((lag_valid && lag_hit[ctx] && lag_meta.last) || end_hit[ctx]) begin
-        ctx_valid_nxt[ctx] = 1'b0;
+        ctx_valid_next[ctx] = 1'b0;
       end
     end
   end
@@ -178,7 +178,7 @@ module bcr_solve
     if (!i_rst_n) begin
       ctx_valid_r <= '0;
     end else begin
-      ctx_valid_r <= ctx_valid_nxt;
+      ctx_valid_r <= ctx_valid_next;
     end
   end
 
@@ -195,14 +195,14 @@ module bcr_solve
   end
 
   // jobs from their start until the head takes their estimate
-  assign jobs_open_nxt = jobs_open_r + (JOB_PTR_W + 1)'(i_job_valid)
+  assign jobs_open_next = jobs_open_r + (JOB_PTR_W + 1)'(i_job_valid)
       - (JOB_PTR_W + 1)'(end_hit != '0) - (JOB_PTR_W + 1)'(done_pop);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       jobs_open_r <= '0;
     end else begin
-      jobs_open_r <= jobs_open_nxt;
+      jobs_open_r <= jobs_open_next;
     end
   end
 
@@ -214,7 +214,7 @@ module bcr_solve
     if (!i_rst_n) begin
       ctx_free_r <= 1'b1;
     end else begin
-      ctx_free_r <= (ctx_valid_nxt != '1) && (int'(jobs_open_nxt) < JOBS_MAX);
+      ctx_free_r <= (ctx_valid_next != '1) && (int'(jobs_open_next) < JOBS_MAX);
     end
   end
 

@@ -470,22 +470,35 @@ module bcr_xcorr
   assign lag_c0 = (cap_valid_r[C0_LAT-1] && (cap_slot_r[C0_LAT-1] == lag_tag.slot))
       ? i_c0 : slot_c0_r[lag_tag.slot];
 
-  // lag pairs
+  // Lag pairs, registered twice: the first register sits at the MAC trees and the second is
+  // free to sit near the ports. A job's end is marked as its last pair leaves the first.
+  logic                  pair_valid_r;
+  lag_pair_t             pair_r;
+  logic                  pair_last_r;
+  logic      [END_W-1:0] pair_end_idx_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_lag_valid <= 1'b0;
+      pair_valid_r <= 1'b0;
+      o_lag_valid  <= 1'b0;
     end else begin
-      o_lag_valid <= lag_end;
+      pair_valid_r <= lag_end;
+      o_lag_valid  <= pair_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (lag_end) begin
-      o_lag.seq   <= lag_tag.seq;
-      o_lag.pass  <= lag_tag.pass;
-      o_lag.lag_a <= lag_a;
-      o_lag.lag_b <= (2 * int'(lag_tag.pass) > int'(lag_tag.m)) ? '0 : lag_b;
-      o_lag.c0    <= lag_c0;
+      pair_r.seq     <= lag_tag.seq;
+      pair_r.pass    <= lag_tag.pass;
+      pair_r.lag_a   <= lag_a;
+      pair_r.lag_b   <= (2 * int'(lag_tag.pass) > int'(lag_tag.m)) ? '0 : lag_b;
+      pair_r.c0      <= lag_c0;
+      pair_last_r    <= lag_tag.last;
+      pair_end_idx_r <= lag_tag.end_idx;
+    end
+    if (pair_valid_r) begin
+      o_lag <= pair_r;
     end
   end
 
@@ -578,7 +591,7 @@ module bcr_xcorr
   assign eq_pop = (eq_head_r != eq_tail_r) && eq_done_r[eq_head_r[END_W-1:0]];
   assign end_short = z_short && !z_first;
   assign end_short_idx = slot_end_r[z_slot];
-  assign end_done = lag_end && lag_tag.last;
+  assign end_done = pair_valid_r && pair_last_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -597,7 +610,7 @@ module bcr_xcorr
         eq_done_r[slot_end_r[cand]] <= 1'b1;
       end
       if (end_done) begin
-        eq_done_r[lag_tag.end_idx] <= 1'b1;
+        eq_done_r[pair_end_idx_r] <= 1'b1;
       end
       if (eq_pop) begin
         eq_head_r <= eq_head_r + 1'b1;
@@ -617,7 +630,7 @@ module bcr_xcorr
       eq_status_r[slot_end_r[cand]] <= JOB_BUSY;
     end
     if (end_done) begin
-      eq_status_r[lag_tag.end_idx] <= JOB_DONE;
+      eq_status_r[pair_end_idx_r] <= JOB_DONE;
     end
   end
 
@@ -738,15 +751,15 @@ module bcr_xcorr
 
   property p_done_once;
     @(posedge i_clk) disable iff (!i_rst_n) end_done |-> pending(
-        lag_tag.end_idx, eq_head_r, eq_tail_r, eq_done_r
+        pair_end_idx_r, eq_head_r, eq_tail_r, eq_done_r
     );
   endproperty
 
   property p_ends_apart;
     @(posedge i_clk) disable iff (!i_rst_n)
         !(end_short && drop && (end_short_idx == slot_end_r[cand]))
-        && !(end_short && end_done && (end_short_idx == lag_tag.end_idx))
-        && !(drop && end_done && (slot_end_r[cand] == lag_tag.end_idx));
+        && !(end_short && end_done && (end_short_idx == pair_end_idx_r))
+        && !(drop && end_done && (slot_end_r[cand] == pair_end_idx_r));
   endproperty
 
   property p_pass_order;

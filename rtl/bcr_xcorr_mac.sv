@@ -27,8 +27,10 @@ module bcr_xcorr_mac
   localparam int LAG_PRODUCTS = 2 * POLS * LANES;
   localparam int LAG_ROWS = PP_ROWS * LAG_PRODUCTS + 1;
   localparam int LAG_LEVELS = csa_levels(LAG_ROWS);
-  localparam int LEVELS_A = (LAG_LEVELS + 1) / 2;
-  localparam int LEVELS_B = (LAG_LEVELS - LEVELS_A) * 2 / 3;
+  // The first stage also selects the lag operands and forms the booth rows, so it takes fewer
+  // compressor levels than the second. The third ends in the accumulator's carry-propagate add.
+  localparam int LEVELS_A = (LAG_LEVELS + 1) * 2 / 5;
+  localparam int LEVELS_B = (LAG_LEVELS - LEVELS_A) * 3 / 4;
   localparam int LEVELS_C = LAG_LEVELS - LEVELS_A - LEVELS_B;
   localparam int ROWS_A = csa_rows(LAG_ROWS, LEVELS_A);
   localparam int ROWS_B = csa_rows(ROWS_A, LEVELS_B);
@@ -166,7 +168,7 @@ module bcr_xcorr_mac
   end
 
   // reduction and accumulation per lag component
-  logic [PARTS-1:0][ACC_W-1:0] acc_nxt;
+  logic [PARTS-1:0][ACC_W-1:0] acc_next;
   logic [PARTS-1:0][ACC_W-1:0] acc_held;
 
   for (genvar part = 0; part < PARTS; part++) begin : g_part
@@ -219,22 +221,22 @@ module bcr_xcorr_mac
     bcr_xcorr_acc #(
         .W(ACC_W)
     ) u_acc (
-        .i_clk    (i_clk),
-        .i_add    (c_add_r),
-        .i_clear  (c_first_r && c_add_r),
-        .i_sum    (tree_c_r[0]),
-        .i_carry  (tree_c_r[1]),
-        .o_acc_nxt(acc_nxt[part]),
-        .o_acc    (acc_held[part])
+        .i_clk     (i_clk),
+        .i_add     (c_add_r),
+        .i_clear   (c_first_r && c_add_r),
+        .i_sum     (tree_c_r[0]),
+        .i_carry   (tree_c_r[1]),
+        .o_acc_next(acc_next[part]),
+        .o_acc     (acc_held[part])
     );
   end
 
   assign o_end     = c_end_r;
   assign o_tag     = c_tag_r;
-  assign o_lag_a.i = acc_nxt[0];
-  assign o_lag_a.q = acc_nxt[1];
-  assign o_lag_b.i = acc_nxt[2];
-  assign o_lag_b.q = acc_nxt[3];
+  assign o_lag_a.i = acc_next[0];
+  assign o_lag_a.q = acc_next[1];
+  assign o_lag_b.i = acc_next[2];
+  assign o_lag_b.q = acc_next[3];
 
   // checks
 `ifndef SYNTHESIS
@@ -247,7 +249,7 @@ module bcr_xcorr_mac
   shadow_t shadow_beat_b_r[PARTS];
   shadow_t shadow_beat_c_r[PARTS];
   shadow_t shadow_acc_r   [PARTS];
-  shadow_t shadow_acc_nxt [PARTS];
+  shadow_t shadow_acc_next[PARTS];
   logic    shadow_ok;
   logic    shadow_held;
   logic    c_added_r;
@@ -280,8 +282,8 @@ module bcr_xcorr_mac
     shadow_ok   = 1'b1;
     shadow_held = 1'b1;
     for (int part = 0; part < PARTS; part++) begin
-      shadow_acc_nxt[part] = (c_first_r ? '0 : shadow_acc_r[part]) + shadow_beat_c_r[part];
-      if (shadow_acc_nxt[part] != SHADOW_W'(signed'(acc_nxt[part]))) begin
+      shadow_acc_next[part] = (c_first_r ? '0 : shadow_acc_r[part]) + shadow_beat_c_r[part];
+      if (shadow_acc_next[part] != SHADOW_W'(signed'(acc_next[part]))) begin
         shadow_ok = 1'b0;
       end
       if (shadow_acc_r[part] != SHADOW_W'(signed'(acc_held[part]))) begin
@@ -296,7 +298,7 @@ module bcr_xcorr_mac
     shadow_beat_b_r <= shadow_beat_a_r;
     shadow_beat_c_r <= shadow_beat_b_r;
     if (c_add_r) begin
-      shadow_acc_r <= shadow_acc_nxt;
+      shadow_acc_r <= shadow_acc_next;
     end
   end
 

@@ -521,10 +521,10 @@ def burst_symbols(p, sc, burst):
 # estimator schedule
 
 # cycles of the estimator's front and back ends in the deadline rule
-DEADLINE_TAIL = 22
+DEADLINE_TAIL = 23
 
 NOMINAL_TIMING = {"slot_slack": 0, "arrive_slack": 0, "ready_lag": 1, "tail": DEADLINE_TAIL,
-                  "ctx_tail": 18, "short_free": 4, "job_free": 0}
+                  "ctx_tail": 19, "short_free": 4, "job_free": 0}
 
 
 def schedule(p, bursts, timing):

@@ -23,7 +23,7 @@ l32: read_slang -DBCR_LANES=32 -DBCR_N_MAX=256 -DBCR_M_MAX=4 bcr_pkg.sv latency_
 cover64: read_slang -DBCR_LANES=64 -DBCR_N_MAX=256 -DBCR_M_MAX=4 bcr_pkg.sv latency_check.sv --top bcr_latency_check
 hierarchy -top bcr_latency_check
 # the datapath is cut, so the bound is proved for the control alone
-cutpoint bcr_xcorr/w:u_mac.acc_nxt
+cutpoint bcr_xcorr/w:u_mac.acc_next
 cutpoint bcr_solve/w:pass_done
 cutpoint bcr_solve/w:ram_rdata
 cutpoint bcr_solve/w:tbl_valid_r

@@ -23,35 +23,35 @@ module fv_acc
 
   typedef logic signed [SHADOW_W-1:0] shadow_t;
 
-  logic    [      W-1:0] acc_nxt;
+  logic    [      W-1:0] acc_next;
   logic    [      W-1:0] acc;
   logic    [      W-1:0] beat;
   shadow_t               beat_wide;
   shadow_t               shadow_r;
-  shadow_t               shadow_nxt;
+  shadow_t               shadow_next;
   shadow_t               acc_wide;
-  shadow_t               acc_nxt_wide;
+  shadow_t               acc_next_wide;
   logic    [COUNT_W-1:0] count_r;
   logic                  started_r;
 
   bcr_xcorr_acc #(
       .W(W)
   ) u_acc (
-      .i_clk    (i_clk),
-      .i_add    (i_add),
-      .i_clear  (i_clear),
-      .i_sum    (i_sum),
-      .i_carry  (i_carry),
-      .o_acc_nxt(acc_nxt),
-      .o_acc    (acc)
+      .i_clk     (i_clk),
+      .i_add     (i_add),
+      .i_clear   (i_clear),
+      .i_sum     (i_sum),
+      .i_carry   (i_carry),
+      .o_acc_next(acc_next),
+      .o_acc     (acc)
   );
 
   // the value one beat brings, as the tree presents it in carry-save form
   assign beat = i_sum + i_carry;
   assign beat_wide = SIGNED ? SHADOW_W'(signed'(beat)) : SHADOW_W'(beat);
   assign acc_wide = SIGNED ? SHADOW_W'(signed'(acc)) : SHADOW_W'(acc);
-  assign acc_nxt_wide = SIGNED ? SHADOW_W'(signed'(acc_nxt)) : SHADOW_W'(acc_nxt);
-  assign shadow_nxt = (i_clear ? '0 : shadow_r) + (i_add ? beat_wide : '0);
+  assign acc_next_wide = SIGNED ? SHADOW_W'(signed'(acc_next)) : SHADOW_W'(acc_next);
+  assign shadow_next = (i_clear ? '0 : shadow_r) + (i_add ? beat_wide : '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -61,7 +61,7 @@ module fv_acc
     end else if (i_add || i_clear) begin
       started_r <= 1'b1;
       count_r   <= (i_clear ? '0 : count_r) + COUNT_W'(i_add);
-      shadow_r  <= shadow_nxt;
+      shadow_r  <= shadow_next;
     end
   end
 
@@ -100,7 +100,7 @@ module fv_acc
               && (shadow_r >= -shadow_t'(longint'(count_r) * BEAT_MAX)));
     end
     if (i_rst_n && (i_add || i_clear) && (started_r || i_clear)) begin
-      assert (acc_nxt_wide == shadow_nxt);
+      assert (acc_next_wide == shadow_next);
     end
   end
 

@@ -746,7 +746,7 @@ module tb;
             longint last_operand;
             last_operand = b.start_at + longint'(lag.pass) * b.pass_len + 1;
             if (b.start_at == b.first_z) last_operand -= 2;
-            check(cycle - last_operand <= 4, $sformatf(
+            check(cycle - last_operand <= 5, $sformatf(
                   "burst %0d pass %0d lag pair %0d cycles after its last operand",
                   b.id,
                   lag.pass,
@@ -900,7 +900,7 @@ module tb;
       $display("latency: N %0d M %0d, last lag pair %0d cycles after the last z beat", b.n, b.m,
                lat_idle);
       if (LANES == 64 && b.n == 512 && b.m == 16) begin
-        check(lat_idle <= 60, "last lag pair later than 60 cycles");
+        check(lat_idle <= 61, "last lag pair later than 61 cycles");
       end
       b = bursts[2];
       lat_full = b.last_lag - b.last_z;
