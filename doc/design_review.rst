@@ -85,7 +85,7 @@ and runs under ``make test``.
      - serious
      - A carry-save reduction of partial products and lanes with one
        carry-propagate add per beat, and a CORDIC of two iterations per
-       cycle. The back end has 18 cycles, 78 beats in all.
+       cycle. The back end has 19 cycles, 79 beats in all.
      - top/latency, unit/xcorr/latency
    * - DR-09
      - 16-lane build with S = 15. The sync word ends at beat 63, and the head

@@ -381,7 +381,7 @@ in the cycle after the last pass of the job before it.
 
 The deadline is always counted with the full N. A job that starts s cycles
 after its burst's first beat is estimated only when
-``s + ceil(M/2) * max(N/LANES, 6) + 22 <= DELAY_BEATS``, where the 22 cycles
+``s + ceil(M/2) * max(N/LANES, 6) + 23 <= DELAY_BEATS``, where the 23 cycles
 are those of the estimator's front and back ends. A job that meets this rule
 has its result in the NCO's queue at most DELAY_BEATS - 1 cycles after the
 burst's first beat, one cycle before that beat leaves the delay line. A job

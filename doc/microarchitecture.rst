@@ -110,9 +110,9 @@ the job before it without a gap.
    * - window's last beat at the port to the last MAC operand
      - 60
      - 116
-   * - MAC, carry-save reduction and accumulate
-     - 4
-     - 4
+   * - MAC, carry-save reduction, accumulate and the two lag-pair registers
+     - 5
+     - 5
    * - normalize and CORDIC of the last lag pair
      - 9
      - 9
@@ -123,13 +123,13 @@ the job before it without a gap.
      - 2
      - 2
    * - window's last beat to the result in the queue
-     - 78
-     - 134
+     - 79
+     - 135
    * - burst's first beat to the result in the queue
-     - 85
-     - 149
+     - 86
+     - 150
 
-The production delay line is 160 beats, which leaves 11 cycles of margin at
+The production delay line is 160 beats, which leaves 10 cycles of margin at
 N = 1024 and M = 16. bcr_pkg derives it as
 ``ceil(M_MAX/2) * max(N_MAX/LANES, 6) + 32`` and bcr_top checks it at
 elaboration.
@@ -137,15 +137,15 @@ elaboration.
 The deadline check in bcr_xcorr compares the time base of bcr_ingress with a
 limit derived from the burst's first-beat time at the input port (t_first).
 The limit is the last cycle in which the job's first operand may reach the
-MACs, ``t_first + DELAY_BEATS - 18 - ceil(M/2) * max(N/LANES, 6)``. The
-result is in the queue 18 cycles after the last operand, so a job at its limit
+MACs, ``t_first + DELAY_BEATS - 19 - ceil(M/2) * max(N/LANES, 6)``. The
+result is in the queue 19 cycles after the last operand, so a job at its limit
 has its result there one cycle before the first beat reaches bcr_nco. A job
 that starts on arrival takes its first operand in its start cycle, four cycles
 after the first beat. A stored job starts two cycles ahead of its first
 operand, which is read from the window store, and its slot therefore keeps a
-limit two cycles earlier. A job that starts on arrival is at least 10 cycles
+limit two cycles earlier. A job that starts on arrival is at least 9 cycles
 inside its limit in every build, because the delay line's 32 cycles of margin
-exceed the 22 of the front and back ends.
+exceed the 23 of the front and back ends.
 
 Pipelines
 ---------
@@ -167,9 +167,10 @@ Pipelines
        reduction stages and the C(0) accumulator; the RAM's read register
        and a read-data register at the unit output
    * - bcr_xcorr
-     - 4 from a pass's last operand to its lag pair
-     - lag selection and partial products with nine compressor levels, six
-       levels, three levels, one carry-propagate add into the accumulator
+     - 5 from a pass's last operand to its lag pair
+     - lag selection and partial products with seven compressor levels,
+       eight levels, three levels, the accumulator's compressor level and
+       carry-propagate add, two lag-pair registers
    * - bcr_solve
      - 14 from the last lag pair to the push
      - normalization, eight CORDIC stages of two iterations, unwrap,
@@ -204,6 +205,19 @@ port. The RAM is read straight into bcr_nco, which registers the beat in its
 first stage, so the delay line has no register of its own on either side of
 the RAM. The RAM holds DELAY_BEATS - 2 words, and the latency from the input
 port stays at DELAY_BEATS.
+
+Each lag component in bcr_xcorr is reduced from one row per booth digit and
+product plus a constant row (1,793 rows at production) by L levels of 3:2
+compressors (18 at production). The first stage also selects the lag operands
+and forms the booth rows, so it takes only ``(L + 1) * 2 / 5`` levels. The
+second takes three quarters of the rest and the third the remainder, all in
+integer arithmetic. That gives 7, 8 and 3 levels at production and 6, 6 and 2
+at 16 lanes, followed by the accumulator's own compressor level and its
+carry-propagate add. The lag pair is registered twice. The first register sits
+at the MAC trees, and the second drives the unit outputs and can be placed near
+the ports. A job's end is marked in the end queue as its last pair leaves the
+first register, so the job end still reaches bcr_solve one cycle after the last
+lag pair.
 
 With ``tready`` high, a burst's first output beat leaves
 ``DELAY_BEATS + (S + 1) * 64/LANES + 30`` cycles after its first input beat

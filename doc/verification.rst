@@ -752,14 +752,14 @@ B window beats (N/LANES for a full window) the bound is
 
    L = ceil(M/2) * max(B, SOLVE_PASS_MIN) - B + BACK_CYCLES
 
-in cycles, with SOLVE_PASS_MIN (6) and BACK_CYCLES (18) from bcr_pkg. Counted
+in cycles, with SOLVE_PASS_MIN (6) and BACK_CYCLES (19) from bcr_pkg. Counted
 from the window's first z beat, the same bound is ceil(M/2) passes of
 max(B, SOLVE_PASS_MIN) cycles plus BACK_CYCLES - 1. The last beat reaches
 bcr_xcorr FRONT_CYCLES (4) cycles after the input port, so the bound from the
 port is L + 4. These 4 cycles (the ingress register and bcr_pow4) are a fixed
 pipeline outside the proof. At N=512, M=16 and 64 lanes the bound from the port
-is 8 x 8 - 8 + 18 + 4 = 78 cycles, against the 80 beats of the requirement, and
-``top/latency`` measures 78 for every burst of the test.
+is 8 x 8 - 8 + 19 + 4 = 79 cycles, against the 80 beats of the requirement, and
+``top/latency`` measures 79 for every burst of the test.
 
 The harness (``latency_check.sv``) holds bcr_xcorr and bcr_solve of a small
 build, driven by a model of the ingress tap: one window beat a cycle, first
@@ -812,21 +812,21 @@ harness is read on its own.
      - LANES=64, N_MAX=256, M_MAX=4
      - 4
      - 1 or 2 of 6 cycles
-     - 20, 26
+     - 21, 27
      - bmc
      - 36
    * - l32
      - LANES=32, N_MAX=256, M_MAX=4
      - 8
      - 1 or 2 of 8 cycles
-     - 18, 26
+     - 19, 27
      - bmc
      - 37
    * - cover64
      - as l64
      - 4
      - 1 or 2 of 6 cycles
-     - 20, 26
+     - 21, 27
      - cover
      - 28
 
@@ -844,8 +844,8 @@ not finish in useful time: l64 spent more than 5 minutes on cycle 39 alone, a
 16-lane build (16-beat windows, M_MAX=4) reached cycle 32 of 60 in just over
 3 minutes and slowed from there, and an unbounded attempt (abc pdr) on that
 build gave no answer in 20 minutes. The production size (64 lanes, N=512,
-M=16) is not proved. There the formula gives 78 cycles from the port, and
-``top/latency`` measures 78.
+M=16) is not proved. There the formula gives 79 cycles from the port, and
+``top/latency`` measures 79.
 
 When an abc engine finds a failure in these tasks, sby cannot convert its
 trace, and the task ends as ERROR without naming the assertion. The smtbmc
