@@ -210,13 +210,12 @@ on its own timing.
        due. The test runs in overrun mode, and counter reads during traffic
        are checked for their response only.
 
-``result_pile`` fails in the m64 build and is listed in
-``dv/known_issues.txt``. The generator gives the probe burst at N = 512 and M =
-16 the 80-cycle latency line, but the probe starts while the results of earlier
-bursts still drain, two in every three cycles, so its result waits for them
-(221 cycles after its window in seed 1) and only its deadline applies. Every
-other record of the test matches the model, and the deadline of every burst
-passes.
+The probe burst of ``result_pile`` at N = 512 and M = 16 gets the 80-cycle
+latency line in the production build only, where its result is in the queue
+79 cycles after its window. In the m64 build the probe starts while the
+results of earlier bursts still drain, two in every three cycles, so its
+result waits for them (222 cycles after its window in seed 1, in the team
+simulator) and only its deadline is checked.
 
 Coverage
 --------
