@@ -872,7 +872,7 @@ a checker under ``formal/``. The bind files are listed in the test directory's
    * - conservation and order through ingress and the delay line, so that
        every accepted beat leaves the line DELAY cycles after the port and
        nothing else does
-     - ``ingress.sby`` lanes8_ci (bmc, 16) and lanes8 (bmc, 24)
+     - ``ingress.sby`` lanes8_ci (bmc, 16) and lanes8 (bmc, 18)
      - bcr_ingress_sva ``a_line_valid``, ``a_line_data``, bound into
        bcr_ingress
      - ``unit/ingress`` and its l16, m4, m64 and n256 builds
