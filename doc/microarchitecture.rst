@@ -206,18 +206,18 @@ first stage, so the delay line has no register of its own on either side of
 the RAM. The RAM holds DELAY_BEATS - 2 words, and the latency from the input
 port stays at DELAY_BEATS.
 
-Each lag component in bcr_xcorr is reduced from one row per booth digit and
-product plus a constant row (1,793 rows at production) by L levels of 3:2
-compressors (18 at production). The first stage also selects the lag operands
-and forms the booth rows, so it takes only ``(L + 1) * 2 / 5`` levels. The
-second takes three quarters of the rest and the third the remainder, all in
-integer arithmetic. That gives 7, 8 and 3 levels at production and 6, 6 and 2
-at 16 lanes, followed by the accumulator's own compressor level and its
-carry-propagate add. The lag pair is registered twice. The first register sits
-at the MAC trees, and the second drives the unit outputs and can be placed near
-the ports. A job's end is marked in the end queue as its last pair leaves the
-first register, so the job end still reaches bcr_solve one cycle after the last
-lag pair.
+Each lag component in bcr_xcorr is reduced from seven booth rows for each of
+its 4 x LANES products plus a constant row (1,793 rows at production) by L
+levels of 3:2 compressors (18 at production). The first stage also selects the
+lag operands and forms the booth rows, so it takes only ``(L + 1) * 2 / 5``
+levels. The second takes three quarters of the rest and the third the
+remainder, all in integer arithmetic. That gives 7, 8 and 3 levels at
+production and 6, 6 and 2 at 16 lanes, followed by the accumulator's own
+compressor level and its carry-propagate add. The lag pair is registered twice.
+The first register sits at the MAC trees, and the second drives the unit
+outputs and can be placed near the ports. A job's end is marked in the end
+queue as its last pair leaves the first register, so the job end reaches
+bcr_solve one cycle after the last lag pair.
 
 With ``tready`` high, a burst's first output beat leaves
 ``DELAY_BEATS + (S + 1) * 64/LANES + 30`` cycles after its first input beat
