@@ -663,12 +663,12 @@ cycle 16 after 16 minutes, so it was cut to 18.
 
 ``make formal-full`` runs the CI set with the ingress proof at 18 cycles in
 place of 16, and adds five tasks. The table lists the longer ingress run and
-the five. They were measured by ``make formal-full`` on the release RTL, with
-eight tasks at a time on the eight-core machine while a layout, a CI run and
-a gate-level run took cores beside it. The run took 18 minutes. Every task
-passed but cover64, which stopped with an error when the disk filled. That
-task was then run again on its own with sby, with the same files, and
-passed.
+the five. They were measured by ``make formal-full`` on the release RTL before
+the lag pair of bcr_xcorr was given its second register, with eight tasks at a
+time on the eight-core machine while a layout, a CI run and a gate-level run
+took cores beside it. The run took 18 minutes. Every task passed but cover64,
+which stopped with an error when the disk filled. That task was then run again
+on its own with sby, with the same files, and passed.
 
 .. list-table::
    :header-rows: 1
@@ -723,6 +723,16 @@ passed.
      - smtbmc yices
      - PASS
      - 442
+
+The second lag-pair register raised BACK_CYCLES from 18 to 19, which moves
+every bound of the latency proof one cycle later. The three latency tasks were
+then run again on their own with sby, outside ``make formal-full``. l64 passed
+in 148 s and l32 in 96 s. cover64 failed at its depth of 28 in 62 s, because
+``c_push_at_bound`` was no longer reached. A copy of ``latency.sby`` with the
+cover depth raised to 29 passed, with the cover reached in step 28 after
+539 s. The depth in ``latency.sby`` is still 28, so ``make formal-full`` is
+expected to fail on cover64 until it is raised. The target itself was not run
+again.
 
 The 16-lane continuity induction was run once outside the target and passed
 after 12 minutes, which is too long for the set, so lanes16 is a bounded run of
@@ -830,21 +840,21 @@ harness is read on its own.
      - 28
 
 The cover task shows that a result can be pushed exactly at the bound
-(``c_push_at_bound``, reached at cycle 27), so the bound is tight, as it is at
-the production size. Only M up to 4 (two passes) is in reach. Three or more
-passes are not proved.
+(``c_push_at_bound``, reached in step 28 at depth 29), so the bound is tight,
+as it is at the production size. Only M up to 4 (two passes) is in reach. Three
+or more passes are not proved.
 
 The proofs are bounded, and a burst counts only if its bound ends within the
 depth. In l64 the first window can end at cycle 6, so the proof covers every
-burst whose window ends by cycle 9 (M of 3 or 4) or 15 (M of 1 or 2), with
+burst whose window ends by cycle 8 (M of 3 or 4) or 14 (M of 1 or 2), with
 whatever traffic came before it. In l32 the first window ends at cycle 10 at
-the earliest, which leaves no earlier traffic for M of 3 or 4. Deeper runs did
-not finish in useful time: l64 spent more than 5 minutes on cycle 39 alone, a
-16-lane build (16-beat windows, M_MAX=4) reached cycle 32 of 60 in just over
-3 minutes and slowed from there, and an unbounded attempt (abc pdr) on that
-build gave no answer in 20 minutes. The production size (64 lanes, N=512,
-M=16) is not proved. There the formula gives 79 cycles from the port, and
-``top/latency`` measures 79.
+the earliest, so the 27-cycle bound of M of 3 or 4 never ends within the depth
+and l32 covers one-pass jobs only. Deeper runs did not finish in useful time:
+l64 spent more than 5 minutes on cycle 39 alone, a 16-lane build (16-beat
+windows, M_MAX=4) reached cycle 32 of 60 in just over 3 minutes and slowed from
+there, and an unbounded attempt (abc pdr) on that build gave no answer in 20
+minutes. The production size (64 lanes, N=512, M=16) is not proved. There the
+formula gives 79 cycles from the port, and ``top/latency`` measures 79.
 
 When an abc engine finds a failure in these tasks, sby cannot convert its
 trace, and the task ends as ERROR without naming the assertion. The smtbmc
