@@ -58,9 +58,10 @@ and runs under ``make test``.
        threshold that rejects 98% of noise at N = 256 rejects about half the
        good 6 dB bursts at N = 512.
      - serious
-     - The quality metric averages the coherence ratio over all M lags. The
-       threshold product is formed after the first pass, so only an add and a
-       compare follow the last CORDIC.
+     - The quality metric averages the coherence ratio over all M lags. A
+       radix-16 divider in the last stages of each pass forms the quality
+       ratio, and the threshold is compared with the ratio and its remainder
+       when the result is pushed.
      - top/noise_zero, top/accuracy
    * - DR-06
      - Noiseless QPSK at (+-1 +-j)/sqrt(2). ``arg(sum y^4)/4`` is 1/8 turn, the
