@@ -334,17 +334,17 @@ Memories
      - 256 x 32
      - bcr_ram_1p, one fakeram7_256x32
 
-The wrappers use a flop array up to 4,096 bits. Above that, bcr_ram_1r1w
-tiles ASAP7 fakeregfile macros (32x46 up to 32 words, 64x64 up to 64 words,
-128x64 above) and bcr_ram_1p tiles fakeram7_256x32. Both have a registered
-read with one cycle of latency, and the read data holds until the next read. bcr_ram_1r1w forwards the write data when
-the address being written is read in the same cycle, so the macro's own
-behavior in that case never shows. The delay line and the CPE delay never
-read the word being written, so they leave the forwarding register out, and
-an assertion in the wrapper checks that the two addresses differ. The output of bcr_ram_1p is undefined in
-the cycle after a write. The simulation models of the macros are in
-``dv/models``. The record slots, the job-end queue and the other small
-tables use flops.
+The wrappers use a flop array up to 4,096 bits. Above that, bcr_ram_1r1w tiles
+ASAP7 fakeregfile macros (32x46 up to 32 words, 64x64 up to 64 words, 128x64
+above) and bcr_ram_1p tiles fakeram7_256x32. Both have a registered read with
+one cycle of latency, and the read data holds until the next read. bcr_ram_1r1w
+forwards the write data when the address being written is read in the same
+cycle, so the macro's own behavior in that case never shows. The delay line and
+the CPE delay never read the word being written, so they leave the forwarding
+register out, and an assertion in the wrapper checks that the two addresses
+differ. The output of bcr_ram_1p is undefined in the cycle after a write. The
+simulation models of the macros are in ``dv/models``. The record slots, the
+job-end queue and the other small tables use flops.
 
 The delay line is split into banks of at most 128 words, placed in series,
 whose depths differ by one word at most. Each bank is a ring with its own
