@@ -726,13 +726,13 @@ on its own with sby, with the same files, and passed.
 
 The second lag-pair register raised BACK_CYCLES from 18 to 19, which moves
 every bound of the latency proof one cycle later. The three latency tasks were
-then run again on their own with sby, outside ``make formal-full``. l64 passed
-in 148 s and l32 in 96 s. cover64 failed at its depth of 28 in 62 s, because
-``c_push_at_bound`` was no longer reached. A copy of ``latency.sby`` with the
-cover depth raised to 29 passed, with the cover reached in step 28 after
-539 s. The depth in ``latency.sby`` is still 28, so ``make formal-full`` is
-expected to fail on cover64 until it is raised. The target itself was not run
-again.
+then run again on their own with sby, outside ``make formal-full`` and beside
+other jobs on the shared machine. l64 passed in 148 s and l32 in 96 s. cover64
+failed at its depth of 28 in 62 s, because ``c_push_at_bound`` was no longer
+reached. A copy of ``latency.sby`` with the cover depth raised to 29 passed,
+with the cover reached in step 28 after 539 s. The depth in ``latency.sby`` is
+still 28, so ``make formal-full`` is expected to fail on cover64 until it is
+raised. The target itself was not run again.
 
 The 16-lane continuity induction was run once outside the target and passed
 after 12 minutes, which is too long for the set, so lanes16 is a bounded run of
