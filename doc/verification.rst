@@ -446,7 +446,7 @@ The packages (``bcr_pkg.sv``, ``bcr_sincos_pkg.sv``, ``bcr_solve_pkg.sv`` and
      - every arm of ``times_small``
    * - ``bcr_regs.sv`` 338-339
      - the saturation of an event counter at its maximum
-   * - ``bcr_xcorr_mac.sv`` 49-50
+   * - ``bcr_xcorr_mac.sv`` 51-52
      - one arm of the ``hist_r`` shift
 
 The saturation of bcr_cpe_pow4 and bcr_nco_rot is the shared ``saturate``
