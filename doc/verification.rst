@@ -830,14 +830,14 @@ harness is read on its own.
      - 1 or 2 of 8 cycles
      - 19, 27
      - bmc
-     - 37
+     - 38
    * - cover64
      - as l64
      - 4
      - 1 or 2 of 6 cycles
      - 21, 27
      - cover
-     - 28
+     - 29
 
 The cover task shows that a result can be pushed exactly at the bound
 (``c_push_at_bound``, reached in step 28 at depth 29), so the bound is tight,
@@ -848,8 +848,8 @@ The proofs are bounded, and a burst counts only if its bound ends within the
 depth. In l64 the first window can end at cycle 6, so the proof covers every
 burst whose window ends by cycle 8 (M of 3 or 4) or 14 (M of 1 or 2), with
 whatever traffic came before it. In l32 the first window ends at cycle 10 at
-the earliest, so the 27-cycle bound of M of 3 or 4 never ends within the depth
-and l32 covers one-pass jobs only. Deeper runs did not finish in useful time:
+the earliest, so the proof covers every burst whose window ends by cycle 10 (M
+of 3 or 4) or 18 (M of 1 or 2). Deeper runs did not finish in useful time:
 l64 spent more than 5 minutes on cycle 39 alone, a 16-lane build (16-beat
 windows, M_MAX=4) reached cycle 32 of 60 in just over 3 minutes and slowed from
 there, and an unbounded attempt (abc pdr) on that build gave no answer in 20
@@ -928,7 +928,7 @@ a checker under ``formal/``. The bind files are listed in the test directory's
        ``g_lane_check[*].a_lane_offset``
      - ``unit/nco``, ``unit/nco/l16``, every top-level test
    * - latency bound of the estimator
-     - ``latency.sby`` l64 (bmc, 36), l32 (bmc, 37)
+     - ``latency.sby`` l64 (bmc, 36), l32 (bmc, 38)
      - bcr_latency_sva ``g_track[*].a_latency``, bound into bcr_top
      - every top-level test (``top``, ``top_l16``, ``top_m4``, ``top_m64``,
        ``top_n256``)

@@ -6,9 +6,9 @@ cover64 cover
 [options]
 bmc: mode bmc
 l64: depth 36
-l32: depth 37
+l32: depth 38
 cover: mode cover
-cover: depth 28
+cover: depth 29
 
 [engines]
 bmc: abc bmc3
