@@ -153,12 +153,7 @@ module bcr_ingress
   // lane count of the beat
   logic [LANE_CNT_W-1:0] in_lanes;
 
-  always_comb begin
-    in_lanes = LANE_CNT_W'(LANES);
-    if (in_last_r && (in_user_r.lanes != '0) && (in_user_r.lanes <= LANE_CNT_W'(LANES))) begin
-      in_lanes = in_user_r.lanes;
-    end
-  end
+  assign in_lanes = lane_count(in_last_r, in_user_r.lanes);
 
   // admission
   logic [SLOT_W-1:0] free_slot;

@@ -87,8 +87,9 @@ module bcr_pow4
   logic [LANE_CNT_W-1:0] tap_lanes;
   logic [     LANES-1:0] tap_lane_on;
 
-  assign tap_lanes = ((i_tap_side.lanes == '0) || (int'(i_tap_side.lanes) > LANES))
-      ? LANE_CNT_W'(LANES) : i_tap_side.lanes;
+  // Last is tied high so that the count applies on every beat. The ingress sends a full count on
+  // every beat before the last, and the flag stays out of the decode.
+  assign tap_lanes = lane_count(1'b1, i_tap_side.lanes);
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
