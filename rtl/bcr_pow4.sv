@@ -63,26 +63,6 @@ module bcr_pow4
 
   typedef sdc_t [POLS-1:0][LANES-1:0] sd_beat_t;
 
-  // The rounding constant is added before the call, and overflow is read from the bits above the
-  // result, which keeps the compare off the end of the carry chain.
-  function automatic sq_t saturate_sq(input logic signed [SQ1_W-1:0] biased);
-    logic [SQ1_W-SQ_SHIFT-SQ_W:0] top;
-    top = biased[SQ1_W-1:SQ_SHIFT+SQ_W-1];
-    if (top != '0 && top != '1) begin
-      return biased[SQ1_W-1] ? sq_t'(-(1 << (SQ_W - 1))) : sq_t'((1 << (SQ_W - 1)) - 1);
-    end
-    return biased[SQ_SHIFT+:SQ_W];
-  endfunction
-
-  function automatic z_t saturate_z(input logic signed [SQ2_W-1:0] biased);
-    logic [SQ2_W-Z_SHIFT-Z_W:0] top;
-    top = biased[SQ2_W-1:Z_SHIFT+Z_W-1];
-    if (top != '0 && top != '1) begin
-      return biased[SQ2_W-1] ? z_t'(-(1 << (Z_W - 1))) : z_t'((1 << (Z_W - 1)) - 1);
-    end
-    return biased[Z_SHIFT+:Z_W];
-  endfunction
-
   // lanes in use
   logic [LANE_CNT_W-1:0] tap_lanes;
   logic [     LANES-1:0] tap_lane_on;
@@ -131,8 +111,8 @@ module bcr_pow4
         r = (pol == 0) ? i_tap_data.x[lane] : i_tap_data.y[lane];
         a = SQ1_W'(r.i);
         b = SQ1_W'(r.q);
-        sq_i = saturate_sq(a * a - b * b + SQ_HALF);
-        sq_q = saturate_sq(((a * b) <<< 1) + SQ_HALF);
+        sq_i = sq_t'(saturate(longint'(SQ1_W'(a * a - b * b + SQ_HALF)) >>> SQ_SHIFT, SQ_W));
+        sq_q = sq_t'(saturate(longint'(SQ1_W'(((a * b) <<< 1) + SQ_HALF)) >>> SQ_SHIFT, SQ_W));
         sq_next[pol][lane].i = sq_i;
         sq_next[pol][lane].q = sq_q;
 
@@ -185,8 +165,8 @@ module bcr_pow4
         b    = SQ2_W'(sq_r[pol][lane].q);
         sum  = SQ2_W'(sd_r[pol][lane].sum);
         diff = SQ2_W'(sd_r[pol][lane].diff);
-        z_i  = saturate_z(sum * diff + Z_HALF);
-        z_q  = saturate_z(((a * b) <<< 1) + Z_HALF);
+        z_i  = z_t'(saturate(longint'(SQ2_W'(sum * diff + Z_HALF)) >>> Z_SHIFT, Z_W));
+        z_q  = z_t'(saturate(longint'(SQ2_W'(((a * b) <<< 1) + Z_HALF)) >>> Z_SHIFT, Z_W));
         if (pol == 0) begin
           z_next.x[lane].i = z_i;
           z_next.x[lane].q = z_q;
