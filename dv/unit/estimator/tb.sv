@@ -144,7 +144,6 @@ module tb;
   int     failures;
   longint cycle;
   bit     running;
-  bit     trace;
 
   task automatic fail(input string what);
     failures++;
@@ -416,7 +415,6 @@ module tb;
 
   // table read-back at the end
   bit     readback;
-  int     read_entry;
   longint read_started;
   int     read_wait_max;
 
@@ -476,8 +474,6 @@ module tb;
   longint r_job_at         [MAX_BURSTS];
   int     r_passes         [MAX_BURSTS];
   bit     r_ended          [MAX_BURSTS];
-  bit     r_pushed         [MAX_BURSTS];
-  longint r_push_at        [MAX_BURSTS];
   int     next_push;
   int     next_pop;
   int     jobs_open;
@@ -611,8 +607,6 @@ module tb;
         b = next_push;
         check(b < count, "push after the last burst");
         if (b < count) begin
-          r_pushed[b]  = 1'b1;
-          r_push_at[b] = cycle;
           check(int'(res_push_seq) == b_seq[b], $sformatf(
                 "push of seq %0d, expected burst %0d seq %0d", res_push_seq, b, b_seq[b]));
           check(cycle <= start_of(b) + DELAY_BEATS, $sformatf(
@@ -723,16 +717,6 @@ module tb;
               tbl_exp_valid[tbl.idx]
               ));
       end
-
-      if (trace) begin
-        if (alloc_valid) $display("%0d alloc slot %0d", cycle, alloc_slot);
-        if (desc_valid) $display("%0d desc seq %0d admitted %0d", cycle, desc.seq, desc.admitted);
-        if (job_valid) $display("%0d job seq %0d m %0d", cycle, job.seq, job.m);
-        if (lag_valid) $display("%0d lag seq %0d pass %0d", cycle, lag.seq, lag.pass);
-        if (end_valid) $display("%0d end seq %0d status %0d", cycle, job_end.seq, job_end.status);
-        if (res_push) $display("%0d push seq %0d", cycle, res_push_seq);
-        if (res_pop) $display("%0d pop seq %0d %p", cycle, res.seq, res.res);
-      end
     end
   end
 
@@ -762,7 +746,6 @@ module tb;
     longint limit;
     if (!$value$plusargs("name=%s", name)) name = "estimator";
     if (!$value$plusargs("build=%s", build)) build = ".";
-    trace = $test$plusargs("trace");
 
     // +tap_lat=1 taps the first beat a cycle after admission, as the ingress does, which brings a
     // slot's reuse as close to its release as the full chip can
@@ -809,8 +792,6 @@ module tb;
       r_job_at[k] = 0;
       r_passes[k] = 0;
       r_ended[k] = 1'b0;
-      r_pushed[k] = 1'b0;
-      r_push_at[k] = 0;
     end
     now = '0;
     alloc_valid = 1'b0;

@@ -236,7 +236,6 @@ module tb;
   int start_time[MAX_BURSTS];
   int desc_time[MAX_BURSTS];
   int lag_time[MAX_BURSTS];
-  int push_time[MAX_BURSTS];
   bit pushed[MAX_BURSTS];
 
   always @(posedge clk) begin
@@ -478,24 +477,6 @@ module tb;
     end
   end
 
-  // +trace lists the traffic
-  bit trace;
-
-  always @(posedge clk) begin
-    if (trace && rst_n) begin
-      if (desc_valid) $display("%0d desc %0d", cycle, desc.seq);
-      if (job_valid) $display("%0d job %0d m %0d", cycle, job.seq, job.m);
-      if (lag_valid) $display("%0d lag %0d pass %0d", cycle, lag.seq, lag.pass);
-      if (end_valid) $display("%0d end %0d status %0d", cycle, job_end.seq, job_end.status);
-      if (res_push) begin
-        $display("%0d push %0d events %b%b%b%b%b", cycle, res_push_seq, ev_estimated,
-                 ev_fb_quality, ev_fb_short, ev_fb_busy, ev_no_stored);
-      end
-      if (res_pop) $display("%0d pop %0d %p", cycle, res.seq, res.res);
-      if (tbl_ack) $display("%0d table ack %0d we %0d", cycle, tbl.idx, tbl.we);
-    end
-  end
-
   // source table model, one cycle behind: it holds the table as it stood two edges back
   bit model_valid[SRCS];
   logic [31:0] model_data[SRCS];
@@ -546,8 +527,7 @@ module tb;
           want.res.no_stored = !model_valid[b_src[b]];
         end
         expected[b] = want;
-        pushed[b] = 1'b1;
-        push_time[b] = cycle;
+        pushed[b]   = 1'b1;
         reasons[b_reason[b]]++;
         no_stored += int'(want.res.no_stored);
         check(ev_estimated == (b_estimated[b] != 0), $sformatf("estimated event, burst %0d", b));
@@ -643,7 +623,6 @@ module tb;
     if (!$value$plusargs("build=%s", build)) begin
       build = ".";
     end
-    trace = $test$plusargs("trace");
     if (!$value$plusargs("pop_delay=%d", pop_delay)) begin
       pop_delay = 0;
     end
