@@ -619,10 +619,6 @@ def exact_variants(keys):
     return variants
 
 
-def exact_deadline_variants():
-    return exact_variants(["tail"])
-
-
 def robust_schedule(p, bursts, variants=None):
     nominal = schedule(p, bursts, NOMINAL_TIMING)
     fragile = set()
