@@ -163,8 +163,8 @@ module bcr_cpe
   assign span_y   = {z_new_y[AHEAD-1:0], z_cur_y_r, z_prev_y_r};
 
   // take mask of the previous, current and next beat of the same burst
-  // it is decoded a stage early and registered, because the decode and the window sum together
-  // do not fit in one cycle
+  // The mask is decoded a stage early and registered, because the decode and the window sum do
+  // not fit in one cycle together.
   assign win_cur    = stage_ctl[WIN_AT-2];
   assign prev_count = stage_ctl[WIN_AT-1].count;
   assign next_count = stage_ctl[WIN_AT-3].count;

@@ -29,7 +29,7 @@ module bcr_solve_dot #(
 
   typedef logic signed [P_W-1:0] prod_t;
 
-  // operands cut into chunks, the top chunk of a signed
+  // operands cut into chunks, the top chunk of a signed operand kept signed
   logic signed [NA1*A_CHUNK-1:0] a1_ext;
   logic signed [NA2*A_CHUNK-1:0] a2_ext;
   logic        [NB1*B_CHUNK-1:0] b1_ext;

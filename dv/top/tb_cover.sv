@@ -72,9 +72,9 @@ module tb_cover
   logic access;
 
   assign out_user = tuser_out_raw_t'(o_m_tuser[RAW_W-1:0]);
-  assign out_rec = out_user.rec;
-  assign in_user = tuser_in_t'(i_s_tuser);
-  assign access = i_psel && i_penable;
+  assign out_rec  = out_user.rec;
+  assign in_user  = tuser_in_t'(i_s_tuser);
+  assign access   = i_psel && i_penable;
 
   // settings as the APB port last wrote them
   int cfg_n = N_RESET;
@@ -476,7 +476,7 @@ module tb_cover
     end
   endfunction
 
-  // no internal signal marks a full buffer, so it is inferred from the ports. A beat reaches the
+  // No internal signal marks a full buffer, so it is inferred from the ports. A beat reaches the
   // buffer DELAY_BEATS to FIRST_OUT_MAX cycles after the input port and holds its entry until it
   // leaves, so once the beat waiting as tready falls and the beats certain to have arrived while it
   // stays low number BUF_DEPTH, the buffer has filled, or dropped beats because it was full.

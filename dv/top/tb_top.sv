@@ -78,8 +78,8 @@ module tb;
 
   always #1 clk = ~clk;
 
-  // result queue pushes, observed inside bcr_top. Define TB_NO_RES_PUSH only to build against a
-  // bcr_top that lacks them; a test with latency lines then fails.
+  // Result queue pushes are observed inside bcr_top. TB_NO_RES_PUSH builds against a bcr_top that
+  // lacks them, and a test with latency lines then fails unless it is given +skip_latency.
   logic res_push;
   logic [SEQ_W-1:0] res_push_seq;
 `ifdef TB_NO_RES_PUSH
