@@ -360,7 +360,7 @@ def make_scenario(case, rng, params, count):
     bursts = []
     apb_ops = []
 
-    for index in range(count):
+    for _ in range(count):
         src = int(rng.choice(srcs))
         m = m_choice(rng, m_max)
         thr = THR_DEFAULT
