@@ -106,8 +106,7 @@ module bcr_xcorr
   assign z_first = i_z_valid && i_z_side.first;
   assign z_last = i_z_valid && i_z_side.last;
   assign z_beat = i_z_side.first ? '0 : slot_beats_r[z_slot];
-  assign z_lanes = ((i_z_side.lanes == '0) || (int'(i_z_side.lanes) > LANES))
-      ? LANE_CNT_W'(LANES) : i_z_side.lanes;
+  assign z_lanes = lane_count(i_z_side.last, i_z_side.lanes);
   assign z_symbols = (SYMS_W'(z_beat) << LANE_SHIFT) + SYMS_W'(z_lanes);
   assign z_m = i_z_side.first ? i_z_side.cfg.m : slot_m_r[z_slot];
   assign z_short = z_last && ((int'(z_symbols) < N_MIN) || (z_symbols <= SYMS_W'({z_m, 1'b0})));
