@@ -1,3 +1,4 @@
++incdir+dv/unit
 rtl/bcr_pkg.sv
 rtl/bcr_xcorr_pkg.sv
 rtl/bcr_solve_pkg.sv

@@ -25,116 +25,9 @@ module tb;
 
   always #5 clk = ~clk;
 
-  // design
-  logic       [      TS_W-1:0] now;
-  logic                        tap_valid;
-  beat_t                       tap_data;
-  tap_side_t                   tap_side;
-  logic                        z_valid;
-  zbeat_t                      z_data;
-  tap_side_t                   z_side;
-  logic       [      C0_W-1:0] z_c0;
-  logic                        rd_en;
-  logic       [    SLOT_W-1:0] rd_slot;
-  logic       [WIN_BEAT_W-1:0] rd_beat;
-  zbeat_t                      rd_data;
-  logic                        alloc_valid;
-  logic       [    SLOT_W-1:0] alloc_slot;
-  logic       [     SLOTS-1:0] slot_free;
-  logic                        ctx_free;
-  logic                        job_valid;
-  job_t                        job;
-  logic                        lag_valid;
-  lag_pair_t                   lag;
-  logic                        end_valid;
-  job_end_t                    job_end;
-  logic                        desc_valid;
-  desc_t                       desc;
-  logic                        res_valid;
-  res_entry_t                  res;
-  logic                        res_pop;
-  logic                        res_push;
-  logic       [     SEQ_W-1:0] res_push_seq;
-  logic                        tbl_req;
-  tbl_req_t                    tbl;
-  logic                        tbl_ack;
-  logic       [          31:0] tbl_rdata;
-  logic       [      SRCS-1:0] tbl_valid;
-  logic                        ev_estimated;
-  logic                        ev_fb_quality;
-  logic                        ev_fb_short;
-  logic                        ev_fb_busy;
-  logic                        ev_no_stored;
-
-  bcr_pow4 u_pow4 (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_tap_valid(tap_valid),
-      .i_tap_data (tap_data),
-      .i_tap_side (tap_side),
-      .o_z_valid  (z_valid),
-      .o_z_data   (z_data),
-      .o_z_side   (z_side),
-      .o_c0       (z_c0),
-      .i_rd_en    (rd_en),
-      .i_rd_slot  (rd_slot),
-      .i_rd_beat  (rd_beat),
-      .o_rd_data  (rd_data)
-  );
-
-  bcr_xcorr u_xcorr (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_now        (now),
-      .i_alloc_valid(alloc_valid),
-      .i_alloc_slot (alloc_slot),
-      .o_slot_free  (slot_free),
-      .i_z_valid    (z_valid),
-      .i_z_data     (z_data),
-      .i_z_side     (z_side),
-      .i_c0         (z_c0),
-      .o_rd_en      (rd_en),
-      .o_rd_slot    (rd_slot),
-      .o_rd_beat    (rd_beat),
-      .i_rd_data    (rd_data),
-      .i_ctx_free   (ctx_free),
-      .o_job_valid  (job_valid),
-      .o_job        (job),
-      .o_lag_valid  (lag_valid),
-      .o_lag        (lag),
-      .o_end_valid  (end_valid),
-      .o_end        (job_end)
-  );
-
-  bcr_solve u_solve (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_desc_valid   (desc_valid),
-      .i_desc         (desc),
-      .o_ctx_free     (ctx_free),
-      .i_job_valid    (job_valid),
-      .i_job          (job),
-      .i_lag_valid    (lag_valid),
-      .i_lag          (lag),
-      .i_end_valid    (end_valid),
-      .i_end          (job_end),
-      .o_res_valid    (res_valid),
-      .o_res          (res),
-      .i_res_pop      (res_pop),
-      .o_res_push     (res_push),
-      .o_res_push_seq (res_push_seq),
-      .i_tbl_req      (tbl_req),
-      .i_tbl          (tbl),
-      .o_tbl_ack      (tbl_ack),
-      .o_tbl_rdata    (tbl_rdata),
-      .i_tbl_clear    (1'b0),
-      .o_tbl_valid    (tbl_valid),
-      .o_ev_estimated (ev_estimated),
-      .o_ev_fb_quality(ev_fb_quality),
-      .o_ev_fb_short  (ev_fb_short),
-      .o_ev_fb_busy   (ev_fb_busy),
-      .o_ev_no_stored (ev_no_stored)
-  );
+  `include "job_nets.svh"
+  `include "xcorr_dut.svh"
+  `include "solve_dut.svh"
 
   // run state
   string  name;
@@ -804,6 +697,7 @@ module tb;
     res_pop = 1'b0;
     tbl_req = 1'b0;
     tbl = '0;
+    tbl_clear = 1'b0;
     load();
     $display("%s: %0d bursts, LANES %0d N_MAX %0d M_MAX %0d", name, count, LANES, N_MAX, M_MAX);
 
