@@ -1,6 +1,7 @@
 // the build defines, the netlist and the cell models are given on the command line
 +define+TB_DUT=tb_gate_dut
 +define+TB_NO_RES_PUSH
++incdir+dv/top
 rtl/bcr_pkg.sv
 -f dv/models/models.f
 dv/top/tb_pkg.sv

@@ -1,28 +1,7 @@
 module tb_port_checks
   import bcr_pkg::*;
 (
-    input logic                   i_clk,
-    input logic                   i_rst_n,
-    input logic                   i_s_tvalid,
-    input logic [     BEAT_W-1:0] i_s_tdata,
-    input logic [ TUSER_IN_W-1:0] i_s_tuser,
-    input logic                   i_s_tlast,
-    input logic                   o_m_tvalid,
-    input logic                   i_m_tready,
-    input logic [     BEAT_W-1:0] o_m_tdata,
-    input logic [TUSER_OUT_W-1:0] o_m_tuser,
-    input logic                   o_m_tlast,
-    input logic                   i_psel,
-    input logic                   i_penable,
-    input logic                   i_pwrite,
-    input logic [           11:0] i_paddr,
-    input logic [           31:0] i_pwdata,
-    input logic [            3:0] i_pstrb,
-    input logic [            2:0] i_pprot,
-    input logic                   o_pready,
-    input logic [           31:0] o_prdata,
-    input logic                   o_pslverr,
-    input logic                   o_irq
+    `include "monitor_ports.svh"
 );
 
   localparam int RAW_W = $bits(tuser_out_raw_t);

@@ -1,8 +1,2 @@
 -f rtl/bcr_m64.f
--f dv/models/models.f
-dv/top/tb_pkg.sv
-dv/top/tb_port_checks.sv
-dv/top/tb_cover.sv
-dv/top/tb_top.sv
-formal/latency/latency_sva.sv
-formal/latency/latency_bind.sv
+-f dv/top/bench.f
