@@ -316,9 +316,9 @@ clean clone, after all 244 Verilator test runs with coverage. The target is
      - 34/34
      - 100.0
    * - ``rtl/bcr_ingress.sv``
-     - 159/159
+     - 155/155
      - 100.0
-     - 50/50
+     - 48/48
      - 100.0
    * - ``rtl/bcr_nco.sv``
      - 20/20
@@ -341,10 +341,10 @@ clean clone, after all 244 Verilator test runs with coverage. The target is
      - 0/0
      - 100.0
    * - ``rtl/bcr_pow4.sv``
-     - 132/132
+     - 119/119
      - 100.0
-     - 27/30
-     - 90.0
+     - 20/20
+     - 100.0
    * - ``rtl/bcr_ram_1p.sv``
      - 8/8
      - 100.0
@@ -406,7 +406,7 @@ clean clone, after all 244 Verilator test runs with coverage. The target is
      - 2/2
      - 100.0
    * - ``rtl/bcr_xcorr.sv``
-     - 289/289
+     - 294/294
      - 100.0
      - 112/112
      - 100.0
@@ -426,10 +426,10 @@ clean clone, after all 244 Verilator test runs with coverage. The target is
      - 18/18
      - 100.0
    * - total
-     - 1869/1881
+     - 1857/1869
      - 99.4
-     - 565/568
-     - 99.5
+     - 556/556
+     - 100.0
 
 The packages (``bcr_pkg.sv``, ``bcr_sincos_pkg.sv``, ``bcr_solve_pkg.sv`` and
 ``bcr_xcorr_pkg.sv``) hold no point. The uncovered places are these.
@@ -440,8 +440,6 @@ The packages (``bcr_pkg.sv``, ``bcr_sincos_pkg.sv``, ``bcr_solve_pkg.sv`` and
 
    * - place
      - what is not reached
-   * - ``bcr_pow4.sv`` 71-80
-     - the saturating arms of its rounding and saturation functions
    * - ``bcr_nco_phase.sv`` 30-37
      - every arm of ``times_small``
    * - ``bcr_regs.sv`` 338-339
@@ -449,9 +447,9 @@ The packages (``bcr_pkg.sv``, ``bcr_sincos_pkg.sv``, ``bcr_solve_pkg.sv`` and
    * - ``bcr_xcorr_mac.sv`` 51-52
      - one arm of the ``hist_r`` shift
 
-The saturation of bcr_cpe_pow4 and bcr_nco_rot is the shared ``saturate``
-function of ``bcr_pkg``, which holds no point, so its unreached arms are not
-listed. Why each place is not reached has not been examined yet. Note that
+The saturation of bcr_pow4, bcr_cpe_pow4 and bcr_nco_rot is the shared
+``saturate`` function of ``bcr_pkg``, which holds no point, so its unreached
+arms are not listed. Why each place is not reached has not been examined yet. Note that
 ``times_small`` is called only with the loop index as its factor, so its arms
 may have been folded away by Verilator rather than left unexercised.
 
