@@ -242,7 +242,9 @@ both figures. Expression, toggle and FSM coverage are not measured.
 
 Exclusions are listed in ``lint/coverage_waivers.txt``, one a line, with the
 file (or a pattern), the lines and the reason. ``make coverage`` fails on an
-entry without a reason and on an entry that matches no point.
+entry without a reason and on an entry that matches no point. It also fails on a
+module file under ``rtl/`` that holds no point, because no test built it.
+The packages hold none and are only listed.
 
 .. list-table::
    :header-rows: 1
