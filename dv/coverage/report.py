@@ -196,10 +196,15 @@ def main():
     print(f"{'total':34} {totals[0]:5}/{totals[1]:<5} {line_percent:5.1f}% "
           f"{totals[2]:5}/{totals[3]:<5} {branch_percent:5.1f}%")
 
-    # rtl sources with no point at all hold no procedural code or were never built
+    # a package holds no point, and a module without one was never built by a test
+    unbuilt = []
     for path in sorted((ROOT / args.rtl).glob("*.sv")):
         name = path.relative_to(ROOT).as_posix()
-        if name not in files:
+        if name in files:
+            continue
+        if re.search(r"^\s*module\b", path.read_text(), re.MULTILINE):
+            unbuilt.append(name)
+        else:
             print(f"no coverage point: {name}")
 
     missed = sorted(key for key, count in branches.items() if not count)
@@ -237,6 +242,9 @@ def main():
     line_status = 0
     for problem in problems:
         print(f"waivers: {problem}")
+        line_status = 1
+    for name in unbuilt:
+        print(f"FAIL coverage: {name} has no coverage point, so no test built it")
         line_status = 1
     for what, value in (("lines", line_percent), ("branches", branch_percent)):
         if value < args.min:
