@@ -869,7 +869,7 @@ The ingress and delay line proofs read the same check modules that are bound
 into the design in simulation, so there the property is the same code. The
 other simulation checks are written apart from their proofs, in the RTL or in
 a checker under ``formal/``. The bind files are listed in the test directory's
-``sim.f``.
+``sim.f``, or for the top-level builds in the shared list ``dv/top/bench.f``.
 
 .. list-table::
    :header-rows: 1
