@@ -1118,11 +1118,12 @@ compared as in the RTL run.
 has two states, so there the X checks cannot fail, and only the run in the
 team simulator shows an unknown output.
 
-The production netlist of the release RTL was measured by ``make gate`` on
-the eight-core machine while a layout ran beside it. Synthesis took 647 s and
-the simulation of ``smoke`` 32 s. The run passed: every beat, APB response
-and port check matched (902 checks), and every control output was known in
-every cycle after the end of reset. The netlist has 1,505,187 cells.
+The production netlist of the release was measured by ``make gate`` from a
+clean clone on the eight-core machine while two layouts ran beside it.
+Synthesis took 398 s and the simulation of ``smoke`` 33 s. The run passed:
+every beat, APB response and port check matched (902 checks), and every
+control output was known in every cycle after the end of reset. The netlist
+has 1,508,059 cells.
 
 Before bcr_egress reset its ``tlast`` and ``tuser`` registers, the same run
 failed its X checks on o_m_tlast and the o_m_tuser flags, which were x from
