@@ -213,7 +213,12 @@ lag operands and forms the booth rows, so it takes only ``(L + 1) * 2 / 5``
 levels. The second takes three quarters of the rest and the third the
 remainder, all in integer arithmetic. That gives 7, 8 and 3 levels at
 production and 6, 6 and 2 at 16 lanes, followed by the accumulator's own
-compressor level and its carry-propagate add. The lag pair is registered twice.
+compressor level and its carry-propagate add. The operand selects (the lag
+pair of the pass, and the choice between the arriving beat and the store's
+read data) reach every operand bit of the first stage. Each has a register
+copy for each polarization and group of four lanes (32 at production), kept
+apart in synthesis, so that every copy can be placed among its own loads. The
+lag pair is registered twice.
 The first register sits at the MAC trees, and the second drives the unit
 outputs and can be placed near the ports. A job's end is marked in the end
 queue as its last pair leaves the first register, so the job end reaches
