@@ -117,40 +117,39 @@ module bcr_xcorr
   assign z_store_limit = z_limit - TS_W'(2);
 
   // running job: the op of this cycle (live) or the op whose read goes out in this cycle (store)
-  logic                      run_r;
-  logic                      run_live_r;
-  logic                      run_done_r;
-  logic     [    PASS_W-1:0] run_pass_r;
-  idx_t                      run_idx_r;
-  beats_t                    run_beats_r;
-  logic     [    PASS_W-1:0] run_passes_r;
-  logic     [    SLOT_W-1:0] run_slot_r;
-  logic     [     SEQ_W-1:0] run_seq_r;
-  logic     [       M_W-1:0] run_m_r;
-  logic     [     END_W-1:0] run_end_r;
+  logic                     run_r;
+  logic                     run_live_r;
+  logic                     run_done_r;
+  logic     [   PASS_W-1:0] run_pass_r;
+  idx_t                     run_idx_r;
+  beats_t                   run_beats_r;
+  logic     [   PASS_W-1:0] run_passes_r;
+  logic     [   SLOT_W-1:0] run_slot_r;
+  logic     [    SEQ_W-1:0] run_seq_r;
+  logic     [      M_W-1:0] run_m_r;
+  logic     [    END_W-1:0] run_end_r;
 
   // store op whose read data is on its way, and the store op at the MACs in this cycle
-  logic                      pend_store_r;
-  logic                      pend_rd_r;
-  logic                      pend_first_r;
-  logic                      pend_end_r;
-  op_tag_t                   pend_tag_r;
-  logic                      op_store_r;
-  logic                      op_rd_r;
-  logic                      op_first_r;
-  logic                      op_end_r;
-  op_tag_t                   op_tag_r;
-  logic     [PASSES_MAX-1:0] sel_r;
+  logic                     pend_store_r;
+  logic                     pend_rd_r;
+  logic                     pend_first_r;
+  logic                     pend_end_r;
+  op_tag_t                  pend_tag_r;
+  logic                     op_store_r;
+  logic                     op_rd_r;
+  logic                     op_first_r;
+  logic                     op_end_r;
+  op_tag_t                  op_tag_r;
 
   // end queue
-  logic     [     SEQ_W-1:0] eq_seq_r     [END_DEPTH];
-  job_end_e                  eq_status_r  [END_DEPTH];
-  logic     [ END_DEPTH-1:0] eq_done_r;
-  logic     [       END_W:0] eq_head_r;
-  logic     [       END_W:0] eq_tail_r;
-  logic     [     END_W-1:0] eq_tail_idx;
-  logic                      eq_push;
-  logic                      eq_pop;
+  logic     [    SEQ_W-1:0] eq_seq_r     [END_DEPTH];
+  job_end_e                 eq_status_r  [END_DEPTH];
+  logic     [END_DEPTH-1:0] eq_done_r;
+  logic     [      END_W:0] eq_head_r;
+  logic     [      END_W:0] eq_tail_r;
+  logic     [    END_W-1:0] eq_tail_idx;
+  logic                     eq_push;
+  logic                     eq_pop;
 
   assign eq_tail_idx = eq_tail_r[END_W-1:0];
 
@@ -334,6 +333,13 @@ module bcr_xcorr
     end
   end
 
+  // The selects of the MAC operands fan out to every operand bit. Each polarization and group of
+  // lanes has its own copy, kept apart in synthesis, so that the copy is placed among its loads.
+  (* keep *)
+  logic [COPIES-1:0][PASSES_MAX-1:0] sel_r;
+  (* keep *)
+  logic [COPIES-1:0] op_data_r;
+
   // The read data reaches the MACs two cycles after the read. When a live pass goes on from the
   // store, the second pass's first op takes the beat read ahead in the next cycle.
   op_tag_t ahead_tag;
@@ -355,6 +361,7 @@ module bcr_xcorr
       pend_end_r   <= 1'b0;
       op_store_r   <= 1'b0;
       op_rd_r      <= 1'b0;
+      op_data_r    <= '0;
       op_first_r   <= 1'b0;
       op_end_r     <= 1'b0;
     end else begin
@@ -364,6 +371,7 @@ module bcr_xcorr
       pend_end_r   <= iss_valid && iss_end;
       op_store_r   <= pend_store_r || live_to_store;
       op_rd_r      <= pend_rd_r || live_to_store;
+      op_data_r    <= {COPIES{pend_rd_r || live_to_store}};
       op_first_r   <= pend_first_r || live_to_store;
       op_end_r     <= pend_end_r;
     end
@@ -381,11 +389,13 @@ module bcr_xcorr
 
   // lag pair of the op at the MACs, pass 1 for a live op
   always_ff @(posedge i_clk) begin
-    for (int pass = 0; pass < PASSES_MAX; pass++) begin
-      if (pend_store_r) begin
-        sel_r[pass] <= int'(pend_tag_r.pass) == pass + 1;
-      end else begin
-        sel_r[pass] <= pass == (live_to_store ? 1 : 0);
+    for (int copy = 0; copy < COPIES; copy++) begin
+      for (int pass = 0; pass < PASSES_MAX; pass++) begin
+        if (pend_store_r) begin
+          sel_r[copy][pass] <= int'(pend_tag_r.pass) == pass + 1;
+        end else begin
+          sel_r[copy][pass] <= pass == (live_to_store ? 1 : 0);
+        end
       end
     end
   end
@@ -423,7 +433,13 @@ module bcr_xcorr
     end
   end
 
-  assign mac_cur = op_rd_r ? i_rd_data : i_z_data;
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      mac_cur.x[lane] = op_data_r[lane/COPY_LANES] ? i_rd_data.x[lane] : i_z_data.x[lane];
+      mac_cur.y[lane] = op_data_r[COPY_GROUPS+lane/COPY_LANES] ? i_rd_data.y[lane]
+          : i_z_data.y[lane];
+    end
+  end
 
   bcr_xcorr_mac u_mac (
       .i_clk  (i_clk),

@@ -6,13 +6,13 @@ module bcr_xcorr_mac
     input logic i_rst_n,
 
     // operand beat
-    input logic                     i_add,
-    input logic                     i_first,
-    input logic                     i_end,
-    input op_tag_t                  i_tag,
-    input logic    [PASSES_MAX-1:0] i_sel,
-    input logic                     i_keep,
-    input zbeat_t                   i_cur,
+    input logic                                 i_add,
+    input logic                                 i_first,
+    input logic                                 i_end,
+    input op_tag_t                              i_tag,
+    input logic    [COPIES-1:0][PASSES_MAX-1:0] i_sel,
+    input logic                                 i_keep,
+    input zbeat_t                               i_cur,
 
     // lag sums
     output logic     o_end,
@@ -80,10 +80,10 @@ module bcr_xcorr_mac
         lag_a[pol][lane] = '0;
         lag_b[pol][lane] = '0;
         for (int pass = 0; pass < PASSES_MAX; pass++) begin
-          if (i_sel[pass]) begin
+          if (i_sel[pol*COPY_GROUPS+lane/COPY_LANES][pass]) begin
             lag_a[pol][lane] |= ext[pol][HIST_BEATS*LANES+lane-(2*pass+1)];
           end
-          if (i_sel[pass] && (2 * pass + 2 <= M_MAX)) begin
+          if (i_sel[pol*COPY_GROUPS+lane/COPY_LANES][pass] && (2 * pass + 2 <= M_MAX)) begin
             lag_b[pol][lane] |= ext[pol][HIST_BEATS*LANES+lane-(2*pass+2)];
           end
         end
@@ -338,8 +338,12 @@ module bcr_xcorr_mac
 
   property p_one_lag_pair;
     @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-        i_sel
+        i_sel[0]
     );
+  endproperty
+
+  property p_sel_copies;
+    @(posedge i_clk) disable iff (!i_rst_n) i_sel == {COPIES{i_sel[0]}};
   endproperty
 
   a_adds_per_pass :
@@ -348,5 +352,7 @@ module bcr_xcorr_mac
   assert property (p_first_adds);
   a_one_lag_pair :
   assert property (p_one_lag_pair);
+  a_sel_copies :
+  assert property (p_sel_copies);
 
 endmodule

@@ -5,6 +5,11 @@ package bcr_xcorr_pkg;
   // cycles from the window's last z beat at the bcr_pow4 output to its C(0) on o_c0
   localparam int C0_LAT = 3;
 
+  // copies of the operand selects, one for each polarization and group of lanes
+  localparam int COPY_LANES = 4;
+  localparam int COPY_GROUPS = ceil_div(LANES, COPY_LANES);
+  localparam int COPIES = 2 * COPY_GROUPS;
+
   // per-burst end queue
   localparam int END_DEPTH = QUEUE_DEPTH;
   localparam int END_W = $clog2(END_DEPTH);
