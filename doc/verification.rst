@@ -408,9 +408,9 @@ clean clone, after all 244 Verilator test runs with coverage. The target is
      - 2/2
      - 100.0
    * - ``rtl/bcr_xcorr.sv``
-     - 294/294
+     - 301/301
      - 100.0
-     - 112/112
+     - 114/114
      - 100.0
    * - ``rtl/bcr_xcorr_acc.sv``
      - 6/6
@@ -428,9 +428,9 @@ clean clone, after all 244 Verilator test runs with coverage. The target is
      - 18/18
      - 100.0
    * - total
-     - 1857/1869
+     - 1864/1876
      - 99.4
-     - 556/556
+     - 558/558
      - 100.0
 
 The packages (``bcr_pkg.sv``, ``bcr_sincos_pkg.sv``, ``bcr_solve_pkg.sv`` and
@@ -547,7 +547,7 @@ cover point is reached within its depth.
 
 The CI set below was measured by ``make formal`` in the CI run of a clean
 clone of the release, eight tasks at a time on the eight-core machine while
-two layouts and ``make formal-full`` ran beside it. Every task passed.
+two layouts ran beside it. Every task passed.
 
 .. list-table::
    :header-rows: 1
@@ -608,7 +608,7 @@ two layouts and ``make formal-full`` ran beside it. Every task passed.
      - 16
      - abc bmc3
      - PASS
-     - 258
+     - 227
    * - ``formal/ingress/ingress.sby``
      - cover8
      - cover
@@ -622,14 +622,14 @@ two layouts and ``make formal-full`` ran beside it. Every task passed.
      - 2
      - smtbmc bitwuzla
      - PASS
-     - 40
+     - 41
    * - ``formal/nco/nco_continuity.sby``
      - cover8
      - cover
      - 8
      - smtbmc bitwuzla
      - PASS
-     - 2
+     - 1
    * - ``formal/xcorr/xcorr.sby``
      - lag_prod
      - prove
@@ -664,7 +664,7 @@ two layouts and ``make formal-full`` ran beside it. Every task passed.
      - 1
      - smtbmc bitwuzla
      - PASS
-     - 3
+     - 2
 
 The ingress proof in CI is bounded at 16 cycles. Its properties are those of
 the lanes8 task, which is bounded at 18 cycles, so a failure that first shows
@@ -1080,8 +1080,8 @@ Mutants
 The mutant table (``dv/mutants/table.rst``) holds deliberate test bugs, each
 applied to a copy of ``rtl/`` under ``build/mutants``.
 
-``make mutants`` ran the 30 rows in a full CI run, and all 30 were killed as
-the table expects, in 18 s.
+``make mutants`` ran the 30 rows in the CI run of the release, and all 30
+were killed by a testbench check as the table expects, in 19 s.
 
 Gate-level simulation
 ---------------------
@@ -1136,13 +1136,13 @@ measured here.
 CI time
 -------
 
-``.ci/run`` on a clean clone, with an empty ``HOME``, passed in 843 s
-(14 min) on the eight-core build machine, while a layout, a proof run and a
-gate-level run took cores beside it. That covers the package installs and
-``make -k ci`` with its 488 test runs in both simulators, the coverage
-report, the 15 proof tasks of ``make formal`` (the longest, the bounded
-ingress proof, took 278 s) and the 30 mutants. The steps were not timed one
-by one. The CI limit is 120 minutes and the aim is 30 minutes.
+``.ci/run`` on a clean clone of the release, with an empty ``HOME``, passed
+in 893 s (15 min) on the eight-core build machine, while two layouts took six
+cores beside it. That covers the package installs and ``make -k ci`` with its
+488 test runs in both simulators, the coverage report, the 15 proof tasks of
+``make formal`` (the longest, the bounded ingress proof, took 227 s) and the
+30 mutants. The steps were not timed one by one. The CI limit is 120 minutes
+and the aim is 30 minutes.
 
 Coverage instrumentation made the Verilator build of ``dv/unit/solve`` about
 14% longer (69 s against 60 s) and its 26 runs about 2% longer, so ``make
