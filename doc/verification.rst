@@ -674,8 +674,8 @@ cycle 16 after 16 minutes, so it was cut to 18.
 
 ``make formal-full`` runs the CI set with the ingress proof at 18 cycles in
 place of 16, and adds five tasks. The table lists every task of the run of
-the release, made from a clean clone with three tasks at a time while two
-layouts and ``make synth`` shared the eight-core machine. The run took 19
+the release, made from a clean clone with five tasks at a time while
+``make synth`` and ``make gate`` shared the eight-core machine. The run took 7
 minutes, and every task passed.
 
 .. list-table::
@@ -695,35 +695,35 @@ minutes, and every task passed.
      - 8
      - smtbmc yices
      - PASS
-     - 1
+     - 0
    * - ``formal/ingress/delay_line.sby``
      - delay5
      - prove
      - 9
      - smtbmc yices
      - PASS
-     - 1
+     - 0
    * - ``formal/ingress/delay_line.sby``
      - delay6
      - prove
      - 10
      - smtbmc yices
      - PASS
-     - 1
+     - 0
    * - ``formal/ingress/delay_line.sby``
      - delay9
      - prove
      - 13
      - smtbmc yices
      - PASS
-     - 1
+     - 0
    * - ``formal/ingress/delay_line.sby``
      - banks7
      - prove
      - 11
      - smtbmc yices
      - PASS
-     - 1
+     - 0
    * - ``formal/ingress/delay_line.sby``
      - banks9
      - prove
@@ -737,7 +737,7 @@ minutes, and every task passed.
      - 18
      - abc bmc3
      - PASS
-     - 964
+     - 404
    * - ``formal/ingress/ingress.sby``
      - cover8
      - cover
@@ -751,7 +751,7 @@ minutes, and every task passed.
      - 2
      - smtbmc bitwuzla
      - PASS
-     - 34
+     - 36
    * - ``formal/nco/nco_continuity.sby``
      - cover8
      - cover
@@ -786,7 +786,7 @@ minutes, and every task passed.
      - 4
      - smtbmc bitwuzla
      - PASS
-     - 0
+     - 1
    * - ``formal/xcorr/xcorr.sby``
      - csa
      - prove
@@ -800,35 +800,35 @@ minutes, and every task passed.
      - 6
      - smtbmc bitwuzla
      - PASS
-     - 40
+     - 43
    * - ``formal/nco/nco_continuity.sby``
      - bmc8
      - bmc
      - 8
      - smtbmc bitwuzla
      - PASS
-     - 58
+     - 57
    * - ``formal/latency/latency.sby``
      - l64
      - bmc
      - 36
      - abc bmc3
      - PASS
-     - 138
+     - 107
    * - ``formal/latency/latency.sby``
      - l32
      - bmc
      - 37
      - abc bmc3
      - PASS
-     - 193
+     - 119
    * - ``formal/latency/latency.sby``
      - cover64
      - cover
      - 28
      - smtbmc yices
      - PASS
-     - 940
+     - 370
 
 The second lag-pair register raised BACK_CYCLES from 18 to 19, which moved
 every bound of the latency proof one cycle later. The depths of l32 and
@@ -1119,11 +1119,11 @@ has two states, so there the X checks cannot fail, and only the run in the
 team simulator shows an unknown output.
 
 The production netlist of the release was measured by ``make gate`` from a
-clean clone on the eight-core machine while two layouts ran beside it.
-Synthesis took 398 s and the simulation of ``smoke`` 33 s. The run passed:
+clean clone on the eight-core machine while ``make formal-full`` ran beside
+it. Synthesis took 234 s and the simulation of ``smoke`` 18 s. The run passed:
 every beat, APB response and port check matched (902 checks), and every
 control output was known in every cycle after the end of reset. The netlist
-has 1,508,059 cells.
+has 1,505,952 cells.
 
 Before bcr_egress reset its ``tlast`` and ``tuser`` registers, the same run
 failed its X checks on o_m_tlast and the o_m_tuser flags, which were x from
