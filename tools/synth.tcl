@@ -94,6 +94,10 @@ read_liberty {*}$cell_libs
 read_liberty {*}$macro_libs
 set_dont_use $dont_use
 
+# The register copies that the RTL keeps apart serve placement, which this netlist never gets,
+# and keeping them here left paths of other units short of time.
+set_design_rules -ignore_keeps
+
 # design, with the defines of a smaller build
 foreach define $defines {
     if {![regexp {^[A-Za-z_][A-Za-z0-9_]*=\S+$} $define]} {
