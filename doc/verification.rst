@@ -674,7 +674,7 @@ cycle 16 after 16 minutes, so it was cut to 18.
 
 ``make formal-full`` runs the CI set with the ingress proof at 18 cycles in
 place of 16, and adds five tasks. The table lists every task of the run of
-the release, made from a clean clone with five tasks at a time while
+the release RTL, made from a clean clone with five tasks at a time while
 ``make synth`` and ``make gate`` shared the eight-core machine. The run took 7
 minutes, and every task passed.
 
@@ -1119,11 +1119,11 @@ has two states, so there the X checks cannot fail, and only the run in the
 team simulator shows an unknown output.
 
 The production netlist of the release was measured by ``make gate`` from a
-clean clone on the eight-core machine while ``make formal-full`` ran beside
-it. Synthesis took 234 s and the simulation of ``smoke`` 18 s. The run passed:
+clean clone on the eight-core machine while ``make synth`` ran beside it.
+Synthesis took 236 s and the simulation of ``smoke`` 15 s. The run passed:
 every beat, APB response and port check matched (902 checks), and every
 control output was known in every cycle after the end of reset. The netlist
-has 1,505,952 cells.
+has 1,508,560 cells.
 
 Before bcr_egress reset its ``tlast`` and ``tuser`` registers, the same run
 failed its X checks on o_m_tlast and the o_m_tuser flags, which were x from
