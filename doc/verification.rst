@@ -1141,7 +1141,9 @@ in 893 s (15 min) on the eight-core build machine, while two layouts took six
 cores beside it. That covers the package installs and ``make -k ci`` with its
 488 test runs in both simulators, the coverage report, the 15 proof tasks of
 ``make formal`` (the longest, the bounded ingress proof, took 227 s) and the
-30 mutants. The steps were not timed one by one. The CI limit is 120 minutes
+30 mutants. A second run, on a clean clone of the release with only document
+changes to come and nothing beside it, passed in 658 s (11 min). The steps
+were not timed one by one. The CI limit is 120 minutes
 and the aim is 30 minutes.
 
 Coverage instrumentation made the Verilator build of ``dv/unit/solve`` about
