@@ -1,0 +1,1 @@
+rtl/bcr_eq_cov.sv

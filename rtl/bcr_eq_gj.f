@@ -1,0 +1,2 @@
+rtl/bcr_eq_gj.sv
+rtl/bcr_eq_taps.sv

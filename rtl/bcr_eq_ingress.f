@@ -1,0 +1,1 @@
+rtl/bcr_eq_ingress.sv
