@@ -1,0 +1,297 @@
+import sys
+from fractions import Fraction
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import eqref  # noqa: E402
+from eqparams import EqParams  # noqa: E402
+
+# Tap error against the double-precision solve, in tap LSBs (2^-TAP_FRAC): half an LSB of
+# rounding plus a first-order bound of the 18-bit mantissas, DIM truncations of 2^-17 each,
+# scaled by the condition number and the largest tap.
+def tap_tolerance(cond, dim, largest):
+    return 0.5 + cond * dim * 2.0 ** -17 * largest
+
+
+# Coarse offset, turns per symbol. Against the true offset of a tone rounded to integers:
+# 0.01 turn of drift over a training of 512 at M = 16, and 1e-4 in every case (lag 1 alone
+# at T = 64 is limited by the rounding of the samples). Against the angles of the same
+# integer sums in double precision: the CORDIC residual after 16 steps, atan(2^-15), and
+# the truncation in each of its steps, about 5e-6 turn each.
+STEP_TOL_PRODUCTION = 2e-5
+STEP_TOL_ANY = 1e-4
+STEP_TOL_ANGLES = 1.5e-5
+
+failures = []
+
+
+def check(name, ok, detail=""):
+    print(f"{'PASS' if ok else 'FAIL'} {name}" + (f" ({detail})" if detail else ""))
+    if not ok:
+        failures.append(name)
+
+
+def random_burst(rng, length, scale=None):
+    if scale is None:
+        return rng.integers(-512, 512, size=(4, length), dtype=np.int64)
+    return np.clip(np.round(rng.normal(0, scale, size=(4, length))), -512, 511).astype(np.int64)
+
+
+def channel_burst(rng, d, length, k, offset=0.0, noise=4.0, amp=128.0):
+    # training then QPSK payload, through a random 4x4 real filter of span k
+    sym = np.concatenate([d, 1 - 2 * rng.integers(0, 2, size=(4, length - d.shape[1]))], axis=1)
+    x = np.zeros((4, length))
+    span = min(k, 3)
+    taps = rng.normal(0, 0.15, size=(4, 4, span))
+    taps[np.arange(4), np.arange(4), span // 2] += 1.0
+    for c in range(4):
+        for a in range(4):
+            x[c] += np.convolve(sym[a], taps[c, a], mode="same")
+    r = np.stack([x[0] + 1j * x[1], x[2] + 1j * x[3]]) * amp * np.exp(2j * np.pi * offset * np.arange(length))
+    out = np.stack([r[0].real, r[0].imag, r[1].real, r[1].imag]) + rng.normal(0, noise, size=(4, length))
+    return np.clip(np.round(out), -512, 511).astype(np.int64)
+
+
+# derived constants
+
+def check_params():
+    p = EqParams()
+    figures = {"acq(512,16)": (p.acq_cycles(512, 16), 196), "EQ_DELAY_BEATS": (p.eq_delay_beats, 228),
+               "EQ_DELAY_LIMIT": (p.eq_delay_limit, 224), "EQ_LATENCY": (p.eq_latency, 232),
+               "EQ_REC_W": (p.eq_rec_w, 72), "TAP_WORDS": (p.tap_words, 42), "SET_W": (p.set_w, 1344),
+               "decision after training": (p.eligible_lat + p.acq_cycles(512, 16), 200),
+               "TUSER_IN_W": (p.tuser_in_w, 16), "BEAT_W": (p.beat_w, 2560)}
+    bad = [f"{name} {got} != {want}" for name, (got, want) in figures.items() if got != want]
+    check("production constants match the specification figures", not bad, "; ".join(bad))
+    seen = sorted(p.r_index(a, b, l) for l in range(p.ntaps) for a in range(4) for b in range(4)
+                  if l or a <= b)
+    check("r_index covers 0..R_CORRS-1 once", seen == list(range(p.r_corrs)))
+
+
+# integer sums against float64 of the same formulas
+
+def float_foe(x, d, t, m):
+    x = x[:, :t].astype(np.float64)
+    d = d[:, :t].astype(np.float64)
+    rx, ry = x[0] + 1j * x[1], x[2] + 1j * x[3]
+    dx, dy = d[0] + 1j * d[1], d[2] + 1j * d[3]
+    c0 = 2 * float(np.sum(np.abs(rx) ** 2 + np.abs(ry) ** 2))
+    sums = []
+    for lag in range(1, m + 1):
+        delta = (dx[lag:] * np.conj(dx[:-lag]) + dy[lag:] * np.conj(dy[:-lag])) / 2
+        g = rx[lag:] * np.conj(rx[:-lag]) + ry[lag:] * np.conj(ry[:-lag])
+        sums.append(np.sum(np.conj(delta) * g))
+    return c0, sums
+
+
+def float_r(x, t, k):
+    x = x[:, :t].astype(np.float64)
+    out = {}
+    for l in range(k):
+        for a in range(4):
+            for b in range(4):
+                out[(a, b, l)] = float(np.dot(x[a, :t - l], x[b, l:t]))
+    return out
+
+
+def float_p(x, tgt, t, k):
+    half = (k - 1) // 2
+    xs = np.zeros((4, t + 2 * half))
+    xs[:, half:half + t] = x[:, :t]
+    out = {}
+    for a in range(4):
+        for n in range(k):
+            for c in range(4):
+                out[(a, n, c)] = float(np.dot(xs[a, n:n + t], tgt[c].astype(np.float64)))
+    return out
+
+
+def check_sums(rng):
+    p = EqParams()
+    k = p.ntaps
+    bad = []
+    cases = [(512, 16, None), (512, 1, None), (64, 5, None), (256, 16, 150.0)]
+    for t, m, scale in cases:
+        x = random_burst(rng, t + 40, scale)
+        d = eqref.ref_to_d(rng.integers(0, 16, t))
+        c0, sums = eqref.foe_sums(x, d, t, m)
+        fc0, fsums = float_foe(x, d, t, m)
+        if c0 != fc0 or any(complex(*s) != f for s, f in zip(sums, fsums)):
+            bad.append(f"foe T={t} M={m}")
+        rl = eqref.r_corrs(x, t, k)
+        fr = float_r(x, t, k)
+        if any(rl[p.r_index(a, b, l)] != v for (a, b, l), v in fr.items()):
+            bad.append(f"R T={t}")
+        tgt = eqref.target(d, int(rng.integers(-2 ** 31, 2 ** 31)), int(rng.integers(1, 256)), t)
+        pl = eqref.p_corrs(x, tgt, t, k)
+        fp = float_p(x, tgt, t, k)
+        if any(pl[p.p_index(a, n, c)] != v for (a, n, c), v in fp.items()):
+            bad.append(f"P T={t}")
+        if eqref.energy(tgt) != float(np.sum(tgt.astype(np.float64) ** 2)):
+            bad.append(f"E_t T={t}")
+    check("integer sums equal float64 of the same formulas", not bad, ", ".join(bad))
+
+    # full scale, the widths of the package
+    t = p.t_max
+    d = eqref.ref_to_d(rng.integers(0, 16, t))
+    x = -512 * d
+    c0, sums = eqref.foe_sums(x, d, t, p.m_max)
+    rl = eqref.r_corrs(x, t, k)
+    tgt = eqref.target(d, 0, 255, t)
+    pl = eqref.p_corrs(-512 * np.sign(tgt), tgt, t, k)
+    # C(0) and E_t are unsigned, the rest signed
+    need = [(c0.bit_length(), p.foe_c0_w),
+            (eqref.nb(max(max(abs(a), abs(b)) for a, b in sums)) + 1, p.foe_acc_w),
+            (eqref.nb(max(abs(v) for v in rl)) + 1, p.r_w), (eqref.nb(max(abs(v) for v in pl)) + 1, p.p_w),
+            (eqref.energy(tgt).bit_length(), p.et_w)]
+    check("full-scale sums fit their widths", all(bits <= width for bits, width in need),
+          ", ".join(f"{bits}/{width} bits" for bits, width in need))
+
+
+# elimination and taps against numpy.linalg.solve
+
+def float_taps(rl, pl, lam, k):
+    r = np.array(eqref.r_matrix(rl, k), dtype=np.float64) + lam * np.eye(4 * k)
+    pm = np.array(eqref.p_matrix(pl, k), dtype=np.float64)
+    return np.linalg.solve(r, pm) * (1 << eqref.TAP_FRAC), np.linalg.cond(r)
+
+
+def check_taps(rng):
+    worst, worst_recip, worst_exact, bad = -1.0, 0.0, 0.0, []
+    for k in (3, 7, 15):
+        for trial in range(6):
+            t = [128, 256, 512][trial % 3]
+            d = eqref.ref_to_d(rng.integers(0, 16, t))
+            x = channel_burst(rng, d, t + 64, k, offset=rng.uniform(-0.1, 0.1), noise=[2.0, 8.0, 30.0][trial % 3])
+            lam = [4096, 64, 1 << 19][trial % 3]
+            c0, sums = eqref.foe_sums(x, d, t, 16)
+            w = eqref.foe_step(c0, sums, 16)
+            tgt = eqref.target(d, w, 128, t)
+            rl, pl = eqref.r_corrs(x, t, k), eqref.p_corrs(x, tgt, t, k)
+            gj, work = eqref.eliminate_work(rl, lam, k)
+            flat, fit_ok, quality = eqref.taps(gj, pl, eqref.energy(tgt), 0x8000, k)
+            wf, cond = float_taps(rl, pl, lam, k)
+            wi = np.array(eqref.tap_matrix(gj, pl, k), dtype=np.float64)
+            if not all(gj["pivot_ok"]) or cond > 100 or np.abs(wf).max() > 2000:
+                bad.append(f"K={k} trial {trial} outside the test range (cond {cond:.0f})")
+                continue
+            worst = max(worst, float(np.abs(wi - wf).max()) - tap_tolerance(cond, 4 * k, np.abs(wf).max()))
+
+            # reciprocals against exact division, and each tap against its exact rational value
+            dim = 4 * k
+            pm = eqref.p_matrix(pl, k)
+            for i in range(dim):
+                pivot = int(work[i, i])
+                normal = pivot << (eqref.GJ_W - 1 - gj["nb"][i])
+                worst_recip = max(worst_recip, abs(float(Fraction(gj["q"][i] * normal, 1 << 33) - 1)))
+                for c in range(4):
+                    s = sum(gj["x"][i][j] * pm[j][c] for j in range(dim))
+                    exact = Fraction(s << eqref.TAP_FRAC, pivot << (gj["sh0"] + eqref.GJ_ONE_SHIFT))
+                    worst_exact = max(worst_exact, abs(float(exact) - wi[i, c]))
+            ok_flat = all(flat[eqref.tap_index(c, a, n, k)] == wi[a * k + n, c]
+                          for c in range(4) for a in range(4) for n in range(k))
+            if not ok_flat:
+                bad.append(f"K={k} flat order")
+            if trial % 3 == 0 and not fit_ok:
+                bad.append(f"K={k} clean channel failed the fit (quality {quality})")
+    check("elimination taps match numpy.linalg.solve", worst <= 0 and not bad,
+          f"worst error {worst:+.3f} LSB against its tolerance" + ("; " + ", ".join(bad) if bad else ""))
+    check("reciprocals match exact division", worst_recip < 2.0 ** -16, f"worst relative {worst_recip:.2e}")
+    check("taps round the exact quotient of S by the pivot", worst_exact <= 0.5 + 2.0 ** -6,
+          f"worst {worst_exact:.4f} LSB")
+
+    # noise and zeros must not pass the default threshold
+    k = 7
+    t = 512
+    d = eqref.ref_to_d(rng.integers(0, 16, t))
+    passed = []
+    for x in (random_burst(rng, t, 128.0), np.zeros((4, t), dtype=np.int64)):
+        result = eqref.solve_job(x, d, t, 16, 128, 4096, 0x8000, k)
+        passed.append(result["fit_ok"])
+    check("noise and zero training fail the fit", not any(passed), f"passed {passed}")
+
+
+# coarse offset on noiseless tones
+
+def float_step(c0, sums, m):
+    phi = [np.angle(complex(*v)) / (2 * np.pi) for v in sums[:m]]
+    unwrapped = [0.0] * (m + 1)
+    for lag in range(1, m + 1):
+        if lag == 1:
+            unwrapped[1] = phi[0]
+            continue
+        if lag == 2:
+            pred = 2 * unwrapped[1]
+        else:
+            k = 2 * ((lag + 1) // 2) - 2
+            pred = lag * sum(j * unwrapped[j] for j in range(1, k + 1)) / sum(j * j for j in range(1, k + 1))
+        unwrapped[lag] = pred + (phi[lag - 1] - pred + 0.5) % 1.0 - 0.5
+    return sum(j * unwrapped[j] for j in range(1, m + 1)) / sum(j * j for j in range(1, m + 1))
+
+
+def check_foe(rng):
+    worst, worst_production, worst_angles = 0.0, 0.0, 0.0
+    for offset in np.concatenate([np.linspace(-0.45, 0.45, 19), rng.uniform(-0.45, 0.45, 10)]):
+        for t, m in ((512, 16), (64, 1), (256, 7), (512, 1), (64, 16)):
+            d = eqref.ref_to_d(rng.integers(0, 16, t))
+            theta = rng.uniform(0, np.pi)
+            jones = np.array([[np.cos(theta), -np.sin(theta)], [np.sin(theta), np.cos(theta)]])
+            sym = np.stack([d[0] + 1j * d[1], d[2] + 1j * d[3]])
+            r = 128 * (jones @ sym) * np.exp(2j * np.pi * offset * np.arange(t))
+            x = np.round(np.stack([r[0].real, r[0].imag, r[1].real, r[1].imag])).astype(np.int64)
+            c0, sums = eqref.foe_sums(x, d, t, m)
+            w = eqref.foe_step(c0, sums, m)
+            error = abs(w / 2.0 ** 32 - offset)
+            worst = max(worst, error)
+            if (t, m) == (512, 16):
+                worst_production = max(worst_production, error)
+            worst_angles = max(worst_angles, abs(w / 2.0 ** 32 - float_step(c0, sums, m)))
+    check("coarse offset of noiseless tones, T = 512, M = 16", worst_production <= STEP_TOL_PRODUCTION,
+          f"worst {worst_production:.2e} turn/symbol, tolerance {STEP_TOL_PRODUCTION:.0e}")
+    check("coarse offset of noiseless tones, other T and M", worst <= STEP_TOL_ANY,
+          f"worst {worst:.2e} turn/symbol, tolerance {STEP_TOL_ANY:.0e}")
+    check("coarse offset against double-precision angles of the same sums", worst_angles <= STEP_TOL_ANGLES,
+          f"worst {worst_angles:.2e} turn/symbol, tolerance {STEP_TOL_ANGLES:.1e}")
+
+
+# filter against numpy convolution
+
+def check_fir(rng):
+    bad = []
+    for k in (3, 7, 15):
+        for length in (1, 5, 64, 777):
+            x = random_burst(rng, length)
+            flat = rng.integers(-2048, 2048, size=16 * k)
+            got = eqref.fir(x, flat, k)
+            w = np.asarray(flat, dtype=np.float64).reshape(4, 4, k)
+            half = (k - 1) // 2
+            for c in range(4):
+                acc = np.zeros(length)
+                for a in range(4):
+                    acc += np.convolve(x[a].astype(np.float64), w[c, a, ::-1], mode="full")[half:half + length]
+                ref = np.clip(np.floor((acc + 256) / 512), -512, 511)
+                if not np.array_equal(ref, got[c]):
+                    bad.append(f"K={k} L={length} c={c}")
+            if not np.array_equal(eqref.fir(x, eqref.identity_set(k), k), x):
+                bad.append(f"identity K={k} L={length}")
+    check("filter equals numpy convolution", not bad, ", ".join(bad[:4]))
+
+
+def main():
+    rng = np.random.default_rng(20261220)
+    check_params()
+    check_sums(rng)
+    check_taps(rng)
+    check_foe(rng)
+    check_fir(rng)
+    if failures:
+        print(f"{len(failures)} check(s) failed")
+        sys.exit(1)
+    print("all checks passed")
+
+
+if __name__ == "__main__":
+    main()
