@@ -1,0 +1,4 @@
++incdir+dv/eq/top
+dv/eq/top/tb_eq_pkg.sv
+dv/eq/top/tb_eq_port_checks.sv
+dv/eq/top/tb_eq_top.sv
