@@ -1,2 +1,4 @@
+rtl/bcr_eq_gj_row.sv
+rtl/bcr_eq_gj_recip.sv
 rtl/bcr_eq_gj.sv
 rtl/bcr_eq_taps.sv
