@@ -1,4 +1,5 @@
 import sys
+import tempfile
 from fractions import Fraction
 from pathlib import Path
 
@@ -6,6 +7,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
+import eqmodel  # noqa: E402
 import eqref  # noqa: E402
 from eqparams import EqParams  # noqa: E402
 
@@ -41,18 +43,21 @@ def random_burst(rng, length, scale=None):
 
 
 def channel_burst(rng, d, length, k, offset=0.0, noise=4.0, amp=128.0):
-    # training then QPSK payload, through a random 4x4 real filter of span k
+    # training then QPSK payload at a carrier offset, through a random 4x4 real filter of
+    # span up to 3 as the receiver's front end
     sym = np.concatenate([d, 1 - 2 * rng.integers(0, 2, size=(4, length - d.shape[1]))], axis=1)
-    x = np.zeros((4, length))
+    rotation = np.exp(2j * np.pi * offset * np.arange(length))
+    r = amp * np.stack([sym[0] + 1j * sym[1], sym[2] + 1j * sym[3]]) * rotation
+    tribs = np.stack([r[0].real, r[0].imag, r[1].real, r[1].imag])
     span = min(k, 3)
     taps = rng.normal(0, 0.15, size=(4, 4, span))
     taps[np.arange(4), np.arange(4), span // 2] += 1.0
+    x = np.zeros((4, length))
     for c in range(4):
         for a in range(4):
-            x[c] += np.convolve(sym[a], taps[c, a], mode="same")
-    r = np.stack([x[0] + 1j * x[1], x[2] + 1j * x[3]]) * amp * np.exp(2j * np.pi * offset * np.arange(length))
-    out = np.stack([r[0].real, r[0].imag, r[1].real, r[1].imag]) + rng.normal(0, noise, size=(4, length))
-    return np.clip(np.round(out), -512, 511).astype(np.int64)
+            x[c] += np.convolve(tribs[a], taps[c, a], mode="same")
+    x += rng.normal(0, noise, size=(4, length))
+    return np.clip(np.round(x), -512, 511).astype(np.int64)
 
 
 # derived constants
@@ -175,7 +180,7 @@ def check_taps(rng):
             flat, fit_ok, quality = eqref.taps(gj, pl, eqref.energy(tgt), 0x8000, k)
             wf, cond = float_taps(rl, pl, lam, k)
             wi = np.array(eqref.tap_matrix(gj, pl, k), dtype=np.float64)
-            if not all(gj["pivot_ok"]) or cond > 100 or np.abs(wf).max() > 2000:
+            if not all(gj["pivot_ok"]) or cond > 1000 or np.abs(wf).max() > 2000:
                 bad.append(f"K={k} trial {trial} outside the test range (cond {cond:.0f})")
                 continue
             worst = max(worst, float(np.abs(wi - wf).max()) - tap_tolerance(cond, 4 * k, np.abs(wf).max()))
@@ -200,7 +205,8 @@ def check_taps(rng):
     check("elimination taps match numpy.linalg.solve", worst <= 0 and not bad,
           f"worst error {worst:+.3f} LSB against its tolerance" + ("; " + ", ".join(bad) if bad else ""))
     check("reciprocals match exact division", worst_recip < 2.0 ** -16, f"worst relative {worst_recip:.2e}")
-    check("taps round the exact quotient of S by the pivot", worst_exact <= 0.5 + 2.0 ** -6,
+    # the truncated reciprocal is within 2^-16 of exact, on taps of up to 2^11 LSBs
+    check("taps round the exact quotient of S by the pivot", worst_exact <= 0.5 + 2.0 ** -5,
           f"worst {worst_exact:.4f} LSB")
 
     # noise and zeros must not pass the default threshold
@@ -280,6 +286,135 @@ def check_fir(rng):
     check("filter equals numpy convolution", not bad, ", ".join(bad[:4]))
 
 
+# block model: schedule, output timing and registers
+
+def check_schedule():
+    p = EqParams()
+    acq = p.acq_cycles(512, 16)
+    tb = 512 // p.lanes
+    one = eqmodel.schedule(p, [dict(c=100, t=512, m=16, length=2000, last=131)])[0]
+    decided_after_training = one["decided"] - (100 + tb - 1)
+    check("idle engine decides 200 cycles after the training", decided_after_training == 200 and
+          one["start"] == 100 + tb + 3, f"start {one['start']}, decided after {decided_after_training}")
+
+    # bursts one job apart are all solved
+    spaced = [dict(c=100 + k * acq, t=512, m=16, length=700, last=100 + k * acq + 10) for k in range(6)]
+    plan = eqmodel.schedule(p, spaced)
+    check("bursts ACQ apart are all solved", all(e["start"] is not None for e in plan),
+          f"starts {[e['start'] for e in plan]}")
+
+    # three bursts close together: the second waits in the other slot and is dropped when
+    # it can no longer finish by the limit, the third finds no slot
+    close = [dict(c=100 + 20 * k, t=512, m=16, length=700, last=100 + 20 * k + 10) for k in range(3)]
+    plan = eqmodel.schedule(p, close)
+    drop = 120 + p.eq_delay_limit - acq + 1
+    ok = (plan[0]["start"] == 111 and plan[1]["drop"] == drop and plan[1]["release"] == drop + 1 and
+          not plan[2]["admitted"])
+    check("busy engine drops the waiting job at its limit", ok,
+          f"drop {plan[1]['drop']} (want {drop}), third admitted {plan[2]['admitted']}")
+
+    # a burst shorter than the training frees its slot 3 cycles after its last beat
+    short = [dict(c=100, t=512, m=16, length=2000, last=131), dict(c=140, t=512, m=16, length=100, last=141),
+             dict(c=143, t=512, m=16, length=100, last=144), dict(c=144, t=512, m=16, length=100, last=145)]
+    plan = eqmodel.schedule(p, short)
+    check("short burst frees its slot 3 cycles after its last beat",
+          plan[1]["release"] == 144 and not plan[2]["admitted"] and plan[3]["admitted"],
+          f"admitted {[e['admitted'] for e in plan]}")
+
+    # a burst that arrives while a job runs waits in the other slot and starts in the cycle
+    # the running job ends
+    plan = eqmodel.schedule(p, [dict(c=100, t=64, m=4, length=700, last=110),
+                                dict(c=180, t=64, m=4, length=700, last=190)])
+    acq_small = p.acq_cycles(64, 4)
+    check("waiting job starts when the engine frees", plan[1]["start"] == plan[0]["start"] + acq_small,
+          f"starts {plan[0]['start']} and {plan[1]['start']}, ACQ {acq_small}")
+
+
+def training_words(nibbles):
+    return [sum(int(nibbles[8 * w + s]) << (4 * s) for s in range(8)) for w in range(len(nibbles) // 8)]
+
+
+def add_burst(p, stim, cycle, x, src):
+    length = x.shape[1]
+    beats = -(-length // p.lanes)
+    padded = np.zeros((4, beats * p.lanes), dtype=np.int64)
+    padded[:, :length] = x
+    for b in range(beats):
+        last = b == beats - 1
+        stim.beat(cycle + b, padded[:, b * p.lanes:(b + 1) * p.lanes], start=b == 0, src=src, last=last,
+                  lanes=length - b * p.lanes if last else 0)
+    return cycle + beats
+
+
+def check_block(rng, out_dir):
+    p = EqParams()
+    t = 256
+    nibbles = rng.integers(0, 16, t)
+    d = eqref.ref_to_d(nibbles)
+    apb = [eqmodel.Access(2 * w, 1, 0x800 + 4 * w, v) for w, v in enumerate(training_words(nibbles))]
+    apb.append(eqmodel.Access(200, 1, 0x008, t | (16 << 16)))
+    apb.append(eqmodel.Access(202, 1, 0x00C, 0))
+    apb.append(eqmodel.Access(204, 0, 0x000))
+    apb.append(eqmodel.Access(206, 0, 0x004))
+    apb.append(eqmodel.Access(208, 0, 0x008))
+    apb.append(eqmodel.Access(210, 0, 0x3FC))
+    stim = eqmodel.Stim.idle(300)
+
+    # a clean burst, then one shorter than the training from another source
+    offset = 0.013
+    length = 1500
+    clean = channel_burst(rng, d, length, 7, offset=offset, noise=3.0)
+    end = add_burst(p, stim, 300, clean, 7)
+    short = random_burst(rng, 150, 100.0)
+    add_burst(p, stim, end + 400, short, 8)
+    stim.extend(600)
+    model = eqmodel.write_vectors(p, stim, apb, out_dir)
+
+    reads = {a.addr: (a.rdata, a.err) for a in apb if not a.write}
+    check("register reads", reads[0x000] == (0x42450100, 0) and reads[0x004] == (0x10080740, 0) and
+          reads[0x008] == (t | (16 << 16), 0) and reads[0x3FC] == (0, 1) and
+          [a.err for a in apb if a.addr == 0x00C] == [1], str(reads))
+
+    first, second = model.bursts
+    rows = [o for o in model.out if o[0] < end + 400 + p.eq_latency]
+    timing_ok = [o[0] for o in rows] == [c + p.eq_latency for c in first.beat_cycles]
+    start_flag, src, lanes = p.unpack_tuser(rows[-1][2])
+    check("output beats leave EQ_LATENCY after input", timing_ok and rows[-1][1] == 1 and
+          lanes == length - (len(first.beat_cycles) - 1) * p.lanes and src == 7 and
+          p.unpack_tuser(rows[0][2])[0] == 1)
+
+    record = p.unpack_record(dict(model.records)[300 + p.eq_latency])
+    step_error = abs(eqref.sat_int(record["step"] - (1 << 32) if record["step"] >> 31 else record["step"], 32)
+                     / 2.0 ** 32 - offset)
+    check("clean burst is solved", record["kind"] == eqmodel.KIND_NEW and record["reason"] == 0 and
+          step_error < 1e-4, f"record {record}")
+
+    # the equalized training, derotated by the true offset, is close to A d
+    y = np.zeros((4, len(rows) * p.lanes))
+    for index, (_, _, _, data) in enumerate(rows):
+        value = int(data, 16)
+        for pol in range(2):
+            for lane in range(p.lanes):
+                sym = (value >> (20 * (pol * p.lanes + lane))) & 0xFFFFF
+                i, q = sym & 0x3FF, sym >> 10
+                y[2 * pol, index * p.lanes + lane] = i - 1024 * (i >> 9)
+                y[2 * pol + 1, index * p.lanes + lane] = q - 1024 * (q >> 9)
+    out = np.stack([y[0] + 1j * y[1], y[2] + 1j * y[3]])[:, :t]
+    out *= np.exp(-2j * np.pi * offset * np.arange(t))
+    ideal = 128 * np.stack([d[0] + 1j * d[1], d[2] + 1j * d[3]])
+    snr = 10 * np.log10(np.mean(np.abs(ideal) ** 2) / np.mean(np.abs(out - ideal) ** 2))
+    check("equalized training matches the target", snr > 20, f"{snr:.1f} dB")
+
+    rows = [o for o in model.out if o[0] >= end + 400 + p.eq_latency]
+    got = np.array([[int(data[-5 * (lane + 1):len(data) - 5 * lane], 16) for lane in range(p.lanes)]
+                    for _, _, _, data in rows]).reshape(-1)[:150]
+    want = (short[0] & 0x3FF) | ((short[1] & 0x3FF) << 10)
+    record = p.unpack_record(dict(model.records)[end + 400 + p.eq_latency])
+    check("short burst passes through the identity set", np.array_equal(got, want) and
+          record["kind"] == eqmodel.KIND_IDENTITY and record["reason"] == eqmodel.REASON_SHORT and
+          second.seq == 1, f"record {record}")
+
+
 def main():
     rng = np.random.default_rng(20261220)
     check_params()
@@ -287,6 +422,12 @@ def main():
     check_taps(rng)
     check_foe(rng)
     check_fir(rng)
+    check_schedule()
+    if len(sys.argv) > 1:
+        check_block(rng, sys.argv[1])
+    else:
+        with tempfile.TemporaryDirectory() as out_dir:
+            check_block(rng, out_dir)
     if failures:
         print(f"{len(failures)} check(s) failed")
         sys.exit(1)
