@@ -510,6 +510,7 @@ class EqModel:
                     abs(access.cycle - cycle) < p.dec_lead + 4:
                 raise ModelError(f"table command at {access.cycle} meets the set choice of the burst "
                                  f"at {burst.t0} on entry {src}")
+        burst.chosen = True
         burst.reliable = burst.plan["admitted"] and burst.ran and not burst.short and burst.fit_ok
         if burst.reliable:
             burst.reason, burst.kind = REASON_NONE, KIND_NEW
@@ -596,7 +597,7 @@ class EqModel:
         self.out = []
         self.records = []
         for burst in self.bursts:
-            if not hasattr(burst, "applied"):
+            if not getattr(burst, "chosen", False):
                 continue
             y = eqref.fir(burst.x, burst.applied, p.ntaps)
             count = len(burst.beat_cycles)
@@ -677,7 +678,7 @@ class EqModel:
         for b in self.bursts:
             plan = b.plan
             cut = " cut_by_reset" if b.cut_at is not None and b.cut_at <= b.choice else ""
-            if not hasattr(b, "reason"):
+            if not getattr(b, "chosen", False):
                 lines.append(f"{b.seq} {b.src} {b.t0} {b.length} {int(b.truncated)} - - - - - - - - - - "
                              f"{cut.strip()}")
                 continue

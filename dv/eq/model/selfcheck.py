@@ -346,8 +346,8 @@ def add_burst(p, stim, cycle, x, src):
     return cycle + beats
 
 
-def check_block(rng, out_dir):
-    p = EqParams()
+def check_block(rng, out_dir, p):
+    build = f"LANES = {p.lanes}, NTAPS = {p.ntaps}"
     t = 256
     nibbles = rng.integers(0, 16, t)
     d = eqref.ref_to_d(nibbles)
@@ -363,30 +363,31 @@ def check_block(rng, out_dir):
     # a clean burst, then one shorter than the training from another source
     offset = 0.013
     length = 1500
-    clean = channel_burst(rng, d, length, 7, offset=offset, noise=3.0)
+    clean = channel_burst(rng, d, length, p.ntaps, offset=offset, noise=3.0)
     end = add_burst(p, stim, 300, clean, 7)
     short = random_burst(rng, 150, 100.0)
-    add_burst(p, stim, end + 400, short, 8)
-    stim.extend(600)
+    add_burst(p, stim, end + p.eq_latency, short, 8)
+    stim.extend(p.eq_latency + 300)
     model = eqmodel.write_vectors(p, stim, apb, out_dir)
 
     reads = {a.addr: (a.rdata, a.err) for a in apb if not a.write}
-    check("register reads", reads[0x000] == (0x42450100, 0) and reads[0x004] == (0x10080740, 0) and
+    params = 0x10080740 if p.lanes == 64 else p.lanes | (p.ntaps << 8) | (p.t_max // 64) << 16 | (p.m_max << 24)
+    check(f"register reads, {build}", reads[0x000] == (0x42450100, 0) and reads[0x004] == (params, 0) and
           reads[0x008] == (t | (16 << 16), 0) and reads[0x3FC] == (0, 1) and
           [a.err for a in apb if a.addr == 0x00C] == [1], str(reads))
 
     first, second = model.bursts
-    rows = [o for o in model.out if o[0] < end + 400 + p.eq_latency]
+    rows = [o for o in model.out if o[0] < end + p.eq_latency + p.eq_latency]
     timing_ok = [o[0] for o in rows] == [c + p.eq_latency for c in first.beat_cycles]
     start_flag, src, lanes = p.unpack_tuser(rows[-1][2])
-    check("output beats leave EQ_LATENCY after input", timing_ok and rows[-1][1] == 1 and
+    check(f"output beats leave EQ_LATENCY after input, {build}", timing_ok and rows[-1][1] == 1 and
           lanes == length - (len(first.beat_cycles) - 1) * p.lanes and src == 7 and
           p.unpack_tuser(rows[0][2])[0] == 1)
 
     record = p.unpack_record(dict(model.records)[300 + p.eq_latency])
     step_error = abs(eqref.sat_int(record["step"] - (1 << 32) if record["step"] >> 31 else record["step"], 32)
                      / 2.0 ** 32 - offset)
-    check("clean burst is solved", record["kind"] == eqmodel.KIND_NEW and record["reason"] == 0 and
+    check(f"clean burst is solved, {build}", record["kind"] == eqmodel.KIND_NEW and record["reason"] == 0 and
           step_error < 1e-4, f"record {record}")
 
     # the equalized training, derotated by the true offset, is close to A d
@@ -403,14 +404,14 @@ def check_block(rng, out_dir):
     out *= np.exp(-2j * np.pi * offset * np.arange(t))
     ideal = 128 * np.stack([d[0] + 1j * d[1], d[2] + 1j * d[3]])
     snr = 10 * np.log10(np.mean(np.abs(ideal) ** 2) / np.mean(np.abs(out - ideal) ** 2))
-    check("equalized training matches the target", snr > 20, f"{snr:.1f} dB")
+    check(f"equalized training matches the target, {build}", snr > 20, f"{snr:.1f} dB")
 
-    rows = [o for o in model.out if o[0] >= end + 400 + p.eq_latency]
+    rows = [o for o in model.out if o[0] >= end + p.eq_latency + p.eq_latency]
     got = np.array([[int(data[-5 * (lane + 1):len(data) - 5 * lane], 16) for lane in range(p.lanes)]
                     for _, _, _, data in rows]).reshape(-1)[:150]
     want = (short[0] & 0x3FF) | ((short[1] & 0x3FF) << 10)
-    record = p.unpack_record(dict(model.records)[end + 400 + p.eq_latency])
-    check("short burst passes through the identity set", np.array_equal(got, want) and
+    record = p.unpack_record(dict(model.records)[end + p.eq_latency + p.eq_latency])
+    check(f"short burst passes through the identity set, {build}", np.array_equal(got, want) and
           record["kind"] == eqmodel.KIND_IDENTITY and record["reason"] == eqmodel.REASON_SHORT and
           second.seq == 1, f"record {record}")
 
@@ -423,11 +424,9 @@ def main():
     check_foe(rng)
     check_fir(rng)
     check_schedule()
-    if len(sys.argv) > 1:
-        check_block(rng, sys.argv[1])
-    else:
+    for build in (EqParams(), EqParams(lanes=16, ntaps=15)):
         with tempfile.TemporaryDirectory() as out_dir:
-            check_block(rng, out_dir)
+            check_block(rng, sys.argv[1] if len(sys.argv) > 1 else out_dir, build)
     if failures:
         print(f"{len(failures)} check(s) failed")
         sys.exit(1)
