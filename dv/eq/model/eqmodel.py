@@ -117,12 +117,11 @@ def words_to_set(p, words):
 
 # job schedule
 
+# bursts of one reset segment in burst order, each a dict of c (first beat), t, m, length
+# (valid symbols) and last (cycle of the last beat it holds), give per burst a dict of
+# admitted, slot, eligible, start, drop, release and decided, None where there is no such
+# event
 def schedule(p, bursts):
-    """bursts of one reset segment in burst order, each a dict with c (first beat), t, m,
-    length (valid symbols) and last (cycle of the last beat it holds).
-
-    Returns per burst a dict: admitted, slot, eligible, start, drop, release, decided (None
-    where the event does not happen)."""
     out = [dict(admitted=False, slot=None, eligible=None, start=None, drop=None, release=None, decided=None,
                 overtook=False) for _ in bursts]
     if not bursts:
@@ -136,7 +135,9 @@ def schedule(p, bursts):
     horizon = bursts[-1]["c"] + p.eq_delay_limit + 1
 
     for x in range(first, horizon + 1):
-        # drops, then the oldest eligible job
+        # The job that starts is the oldest eligible one, which is the oldest in burst order
+        # unless T changes between bursts. A job dropped in cycle x is still the oldest
+        # eligible job of cycle x, so no other job starts in that cycle.
         eligible = [k for k in waiting if out[k]["eligible"] <= x]
         oldest = eligible[0] if eligible else None
         for k in eligible:
@@ -150,7 +151,6 @@ def schedule(p, bursts):
             burst = bursts[oldest]
             acq = p.acq_cycles(burst["t"], burst["m"])
             out[oldest]["start"] = x
-            # jobs can leave burst order only when T changes between bursts
             out[oldest]["overtook"] = any(k < oldest for k in waiting)
             out[oldest]["decided"] = x + acq
             out[oldest]["release"] = x + acq
@@ -478,6 +478,8 @@ class EqModel:
 
         regs = Registers(p)
         self.regs = regs
+        self.irq_changes = []
+        level = 0
         for cycle, _, kind, item in queue:
             if kind == "reset":
                 regs.reset()
@@ -492,6 +494,9 @@ class EqModel:
                 self.choose(regs, cycle, item)
             else:
                 self.access(regs, cycle, item)
+            if int(regs.status & regs.irq_en != 0) != level:
+                level ^= 1
+                self.irq_changes.append((cycle, level))
         self.resolve_reads()
 
     def event(self, regs, cycle, counter, bit):
@@ -694,6 +699,7 @@ class EqModel:
         lines.append(f"framing errors at {self.framing}")
         lines.append(f"truncations at {[c for c, b in self.truncations if not b.cut_by_reset]}")
         lines.append(f"resets {self.resets}")
+        lines.append(f"o_irq changes at the cycles of their causes, not checked: {self.irq_changes}")
         unchecked = sum(1 for a in self.apb if not a.write and a.rdata is None)
         lines.append(f"reads not checked {unchecked} of {sum(1 for a in self.apb if not a.write)}")
         lines += [f"warning: {w}" for w in self.warnings]

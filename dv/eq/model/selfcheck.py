@@ -416,6 +416,32 @@ def check_block(rng, out_dir, p):
           second.seq == 1, f"record {record}")
 
 
+def check_registers(out_dir):
+    p = EqParams()
+    stim = eqmodel.Stim.idle(400)
+    stim.beat(100, np.ones((4, p.lanes), dtype=np.int64), start=1, src=3, last=1, lanes=10)
+    stim.beat(104, np.ones((4, p.lanes), dtype=np.int64))
+    access = eqmodel.Access
+    # (access, expected PSLVERR, expected read data or None for a write or an unchecked read)
+    plan = [(access(10, 1, 0x024, 0x7F), 0, None), (access(12, 1, 0x024, 0x80), 1, None),
+            (access(14, 0, 0x024), 0, 0x7F), (access(16, 1, 0x008, 0x00100064), 1, None),
+            (access(18, 1, 0x008, 0x00110200), 1, None), (access(20, 1, 0x008, 0x00000200), 1, None),
+            (access(22, 0, 0x008), 0, 0x00100200), (access(24, 1, 0x000, 0), 1, None),
+            (access(26, 1, 0x080, 0x000), 1, None), (access(34, 1, 0x080, 0x103), 0, None),
+            (access(42, 0, 0x084), 0, 0), (access(44, 0, 0x080), 0, 0x103), (access(46, 0, 0x900), 1, 0),
+            (access(48, 1, 0x00C, 0), 1, None), (access(50, 1, 0x00C, 0x100), 1, None),
+            (access(98, 0, 0x100), 0, None), (access(110, 0, 0x100), 0, 1), (access(112, 0, 0x118), 0, 1),
+            (access(120, 0, 0x020), 0, 0x01), (access(122, 1, 0x020, 0x01), 0, None),
+            (access(124, 0, 0x020), 0, 0), (access(126, 1, 0x018, 2), 1, None),
+            (access(128, 1, 0x010, 0xFFFFF), 0, None), (access(130, 0, 0x010), 0, 0xFFFFF),
+            (access(132, 0, 0x002), 1, 0)]
+    apb = [entry[0] for entry in plan]
+    eqmodel.write_vectors(p, stim, apb, out_dir)
+    bad = [f"0x{a.addr:03x} at {a.cycle}: err {a.err} data {a.rdata}" for a, err, data in plan
+           if a.err != err or (not a.write and a.rdata != data)]
+    check("register access rules", not bad, "; ".join(bad))
+
+
 def main():
     rng = np.random.default_rng(20261220)
     check_params()
@@ -424,6 +450,8 @@ def main():
     check_foe(rng)
     check_fir(rng)
     check_schedule()
+    with tempfile.TemporaryDirectory() as out_dir:
+        check_registers(out_dir)
     for build in (EqParams(), EqParams(lanes=16, ntaps=15)):
         with tempfile.TemporaryDirectory() as out_dir:
             check_block(rng, sys.argv[1] if len(sys.argv) > 1 else out_dir, build)
