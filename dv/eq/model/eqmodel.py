@@ -1,11 +1,10 @@
 import os
-from dataclasses import dataclass, field
+from dataclasses import dataclass
 from types import SimpleNamespace
 
 import numpy as np
 
 import eqref
-from eqparams import EqParams
 from refmodel import parse_framing
 
 REASON_NONE, REASON_QUALITY, REASON_SHORT, REASON_BUSY = 0, 1, 2, 3
@@ -397,7 +396,6 @@ class EqModel:
         return burst.cut_at is not None and cycle >= burst.cut_at
 
     def check_apb(self):
-        p = self.p
         previous = None
         for access in self.apb:
             access.done = access.cycle + 1
@@ -411,7 +409,6 @@ class EqModel:
             if access.cycle < 0 or access.addr >> 12:
                 raise ModelError(f"APB access at {access.cycle} to 0x{access.addr:x} out of range")
             previous = access
-        del p
 
     # settings and training at each first beat: a write that completes in cycle a is seen
     # from a first beat in cycle a + 1

@@ -7,7 +7,7 @@ _CR_MODEL = str(Path(__file__).resolve().parents[2] / "model")
 if _CR_MODEL not in sys.path:
     sys.path.append(_CR_MODEL)
 
-from params import Params as CrParams, ceil_div, clog2, ls_coef  # noqa: E402
+from params import Params as CrParams, ceil_div, clog2  # noqa: E402
 
 
 class EqParams:
