@@ -19,9 +19,9 @@ COUNTERS = ["BURSTS", "SOLVED", "FB_QUALITY", "FB_SHORT", "FB_BUSY", "FB_IDENTIT
 COUNTER_BASE = 0x100
 MASK32 = 0xFFFFFFFF
 
-# The specification fixes when a counter or STATUS event happens only to the cycle of its
-# cause (first beat, discarded beat, set choice), not when the register sees it, so a read
-# this close to an event is not checked.
+# Counter and STATUS events are tied to the cycle of their cause (first beat, discarded
+# beat, set choice) but not to the cycle in which the register shows them, so a read this
+# close to an event is not checked.
 EVENT_WINDOW = 8
 
 # cycles the testbench runs past the last expected event
@@ -210,6 +210,7 @@ class Registers:
 
     def decode(self, addr):
         p = self.p
+        # unaligned addresses are taken as unmapped
         if addr & 3:
             return None, 0
         if 0x400 <= addr < 0x400 + 4 * p.tap_words:
@@ -225,7 +226,7 @@ class Registers:
                  0x084: "tbl_status"}
         return names.get(addr), 0
 
-    # reserved bits must be written with zero, as in the carrier recovery's registers
+    # a write that sets a reserved bit is taken as illegal, as in the carrier recovery
     def write(self, addr, data):
         p = self.p
         kind, index = self.decode(addr)

@@ -10,10 +10,9 @@ W_TAP = 12
 TAP_FRAC = 9
 QUAL_MAX = (1 << 16) - 1
 
-# The right half of the working matrix starts at 2^(GJ_W-2) on the diagonal, not at 1 as
-# the elimination is written in the interface specification: with 1, the first pivot step
-# shifts the inverse down to one or two bits and the taps are noise. The tap shift sw takes
-# the same GJ_W-2 bits back.
+# The right half of the working matrix starts at 2^(GJ_W-2) on its diagonal, where the
+# interface specification writes 1. With 1, the first pivot step shifts the inverse down to
+# one or two bits and the taps are noise. The tap shift sw takes the GJ_W-2 bits back.
 GJ_ONE_SHIFT = GJ_W - 2
 MASK32 = (1 << 32) - 1
 
