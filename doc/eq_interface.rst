@@ -209,7 +209,9 @@ v for v >= 0 and of -v-1 for v < 0), and GJ_W = 18.
 1. ``A0 = R + lambda I``, with lambda the 20-bit register. ``sh0 = max(0, b -
    (GJ_W - 1))``, where b is the largest nb over all entries of A0. The
    working matrix is DIM x 2 DIM: ``m(i, j) = A0(i, j) >>> sh0`` on the left
-   and 1 at ``m(i, DIM + i)``, zero elsewhere, on the right.
+   and 2^(GJ_W - 2) at ``m(i, DIM + i)``, zero elsewhere, on the right. The
+   right half starts at the scale of the left, so the first renormalization
+   does not leave it with a bit or two.
 2. For pivot p = 0 to DIM-1 in turn, every row i other than p becomes
    ``v(j) = m(p, p) m(i, j) - m(i, p) m(p, j)`` for all j, computed exactly,
    and is then renormalized as ``m(i, j) = v(j) >>> s`` if
@@ -218,7 +220,7 @@ v for v >= 0 and of -v-1 for v < 0), and GJ_W = 18.
    not kept.
 3. For each row i with ``d = m(i, i) > 0``: ``nb_i = nb(d)``,
    ``q_i = floor(2^(2 GJ_W - 3) / (d << (GJ_W - 1 - nb_i)))``. A row with
-   ``m(i, i) <= 0`` has a failed pivot.
+   ``m(i, i) <= 0`` has a failed pivot, and its q_i and nb_i are zero.
 
 Taps
 ^^^^
@@ -227,7 +229,7 @@ For each row i and output tributary c:
 
 ``S(i, c) = sum over j of m(i, DIM + j) P(j, c)``,
 
-``sw_i = GJ_W - 2 + nb_i + sh0 - TAP_FRAC`` and the tap
+``sw_i = 2 GJ_W - 4 + nb_i + sh0 - TAP_FRAC`` and the tap
 ``W(i, c) = sat(12, (S(i, c) q_i + 2^(sw_i - 1)) >>> sw_i)``, a signed 12-bit
 value with TAP_FRAC = 9 fraction bits. A row with a failed pivot has zero
 taps. W(aK+n, c) is the tap of output c on input a at offset n - H.
@@ -288,12 +290,13 @@ At T = 512 and M = 16 it is 196 cycles.
   burst holds at least T symbols. A burst that ends with fewer than T symbols
   never gets a job, and its slot is free for a burst whose first beat comes 3
   or more cycles after its last beat.
-* Jobs are taken in burst order. The oldest eligible job starts in the first
+* Jobs are taken in burst order (an older burst's job is always eligible
+  before a younger one's). The oldest eligible job starts in the first
   cycle x in which the engine is idle and ``(x - c) + ACQ <= EQ_DELAY_LIMIT``
   (EQ_DELAY_LIMIT = EQ_DELAY_BEATS - DEC_LEAD, 224 in production). A waiting
   job is dropped with reason busy in the first cycle in which that rule
   fails, and its slot is free for a burst whose first beat comes 1 or more
-  cycles after the drop.
+  cycles after the drop. No job starts in the cycle of a drop.
 * A job started in cycle x keeps the engine until cycle x + ACQ, when the
   next job can start, and its slot is free for a burst whose first beat
   comes in cycle x + ACQ or later. Its set is decided by cycle x + ACQ.
@@ -310,9 +313,10 @@ Registers
 The APB4 port has 12 address bits and 32-bit registers. Accesses complete with
 no wait state, except tap table commands, which wait with ``o_pready`` low
 until the command has been carried out. A write with ``i_pstrb`` other than
-``4'hf``, to a read-only register, to an unmapped address or of an illegal
-value returns ``o_pslverr`` and changes nothing. A read of an unmapped address
-returns zero with ``o_pslverr``.
+``4'hf``, to a read-only register, to an unmapped or unaligned address, of
+an illegal value or with a reserved bit set returns ``o_pslverr`` and changes
+nothing. A read of an unmapped or unaligned address returns zero with
+``o_pslverr``. Reserved bits read as zero.
 
 .. list-table::
    :header-rows: 1
@@ -403,13 +407,13 @@ returns zero with ``o_pslverr``.
      - TAP_WIN
      - RW
      - 31:0
-     - 0
+     - none
      - word w of the tap window, w = 0 to TAP_WORDS-1 (42)
    * - 0x800 + 0x200 b + 4w
      - TRAIN_MEM
      - RW
      - 31:0
-     - 0
+     - none
      - word w of training bank b, w = 0 to T_MAX/8-1, symbol 8w+s in bits
        4s+3:4s
 
