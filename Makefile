@@ -20,10 +20,11 @@ ci: lint header model test elab coverage formal mutants
 header:
 	python3 dv/regs/check_header.py
 
-# the reference model against the float model and the specification, and the
-# generated sine table against its generator
+# the reference models of both blocks against their checks, and the generated
+# sine table against its generator
 model:
 	python3 dv/model/selfcheck.py
+	python3 dv/eq/model/selfcheck.py
 	mkdir -p build/model
 	python3 rtl/gen/bcr_sincos_gen.py --out build/model/bcr_sincos_pkg.sv
 	cmp build/model/bcr_sincos_pkg.sv rtl/bcr_sincos_pkg.sv
