@@ -9,6 +9,9 @@ module tb;
   localparam int SYMBOL_REPORTS = 4;
   localparam int SYM_PAIR_W = 2 * SYM_W;
   localparam int REC_BITS = $bits(eq_record_t);
+  localparam int IRQ_SETTLE = 4;
+  localparam logic [11:0] ADDR_STATUS = 12'h020;
+  localparam logic [11:0] ADDR_IRQ_EN = 12'h024;
   localparam logic [11:0] ADDR_TBL_CMD = 12'h080;
 
   // ports
@@ -152,6 +155,13 @@ module tb;
   bit irq_level = 0;
   bit irq_wrong = 0;
   int irq_count = 0;
+
+  // o_irq against STATUS and IRQ_EN, where exp_irq.txt does not list its cycles
+  bit irq_exact = 0;
+  logic [6:0] irq_enable = '0;
+  int irq_enable_cycle = 0;
+  int status_write_cycle = 0;
+  int irq_rule_count = 0;
 
   // apb requester
   apb_op_t apb_ops[$];
@@ -502,6 +512,10 @@ module tb;
   endfunction
 
   function automatic void check_irq();
+    if (!irq_exact) begin
+      check_irq_rule();
+      return;
+    end
     if (irq_more && irq_cycle == cycle) begin
       tb_eq_pkg::count();
       irq_count++;
@@ -513,6 +527,31 @@ module tb;
       tb_eq_pkg::error($sformatf("cycle %0d: o_irq %b, expected %b", cycle, irq, irq_level));
     end
     irq_wrong = irq !== irq_level;
+  endfunction
+
+  function automatic void check_irq_rule();
+    if (!rst_n) begin
+      irq_enable = '0;
+      irq_enable_cycle = cycle;
+      return;
+    end
+    if (irq_enable == '0 && cycle - irq_enable_cycle >= IRQ_SETTLE && irq !== 1'b0) begin
+      tb_eq_pkg::error($sformatf("cycle %0d: o_irq %b with IRQ_EN zero", cycle, irq));
+    end
+  endfunction
+
+  // a STATUS read whose value the model knows, away from writes of STATUS and IRQ_EN
+  function automatic void irq_at_status(input apb_op_t op);
+    if (irq_exact || op.write || op.addr != ADDR_STATUS || op.rdata_any || pslverr !== 1'b0
+        || cycle - irq_enable_cycle < IRQ_SETTLE || cycle - status_write_cycle < IRQ_SETTLE) begin
+      return;
+    end
+    tb_eq_pkg::count();
+    irq_rule_count++;
+    if (irq !== |(prdata[6:0] & irq_enable)) begin
+      tb_eq_pkg::error($sformatf("cycle %0d: o_irq %b with STATUS 0x%02h and IRQ_EN 0x%02h", cycle,
+                                 irq, prdata[6:0], irq_enable));
+    end
   endfunction
 
   // apb requester
@@ -555,6 +594,15 @@ module tb;
     if (!op.write && !op.rdata_any && prdata !== op.rdata) begin
       tb_eq_pkg::error($sformatf("cycle %0d: %s read 0x%08h, expected 0x%08h", cycle,
                                  op_text(op), prdata, op.rdata));
+    end
+    irq_at_status(op);
+    if (op.write && !op.err && pslverr === 1'b0) begin
+      if (op.addr == ADDR_IRQ_EN) begin
+        irq_enable = op.data[6:0];
+        irq_enable_cycle = cycle;
+      end else if (op.addr == ADDR_STATUS) begin
+        status_write_cycle = cycle;
+      end
     end
     apb_phase = APB_IDLE;
     apb_next++;
@@ -652,6 +700,7 @@ module tb;
       setup_fail("no +build=<dir>");
     end
     void'($value$plusargs("max_errors=%d", tb_eq_pkg::max_errors));
+    irq_exact = $test$plusargs("irq_exact");
 
     cycles = 0;
     read_cycles();
@@ -665,6 +714,9 @@ module tb;
     next_rec();
     next_job();
     next_irq();
+    if (!irq_exact && irq_more) begin
+      setup_fail("exp_irq.txt lists o_irq changes, which only +irq_exact compares");
+    end
     $display("tb: %s, %0d cycles, %0d apb accesses, LANES %0d NTAPS %0d T_MAX %0d M_MAX %0d",
              name, cycles, apb_ops.size(), LANES, NTAPS, T_MAX, EQ_M_MAX);
 
@@ -684,8 +736,14 @@ module tb;
     if (!stopped) begin
       leftovers();
     end
-    $display("tb: compared %0d beats, %0d records, %0d job starts, %0d o_irq changes, %0d apb accesses",
-             out_count, rec_count, job_count, irq_count, apb_count);
+    $display("tb: compared %0d beats, %0d records, %0d job starts, %0d apb accesses", out_count,
+             rec_count, job_count, apb_count);
+    if (irq_exact) begin
+      $display("tb: o_irq compared in every cycle, %0d changes", irq_count);
+    end else begin
+      $display("tb: o_irq cycles not listed by the model, checked at %0d STATUS reads and low while IRQ_EN is zero",
+               irq_rule_count);
+    end
 
     if (tb_eq_pkg::errors == 0 && tb_eq_pkg::checks > 0) begin
       $display("PASS %s checks=%0d", name, tb_eq_pkg::checks);

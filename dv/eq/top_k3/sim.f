@@ -1,0 +1,3 @@
+-f rtl/bcr_eq_k3.f
+-f dv/models/models.f
+-f dv/eq/top/bench.f
