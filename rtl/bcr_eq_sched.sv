@@ -89,6 +89,11 @@ module bcr_eq_sched
   logic start;
   logic [EQ_SLOTS-1:0] drop;
   logic [EQ_SLOTS-1:0] fits_next;
+  logic train_hit;
+
+  // a training report of a burst that was not admitted carries only its length
+  assign train_hit = i_train_valid && pending_r[i_train.slot]
+      && (seq_r[i_train.slot] == i_train.seq);
 
   assign engine_idle = count_r == '0;
   assign job_end = run_r && engine_idle;
@@ -159,7 +164,7 @@ module bcr_eq_sched
         if ((start && (int'(head) == slot)) || drop[slot]) begin
           pending_r[slot] <= 1'b0;
         end
-        if (i_train_valid && (int'(i_train.slot) == slot)) begin
+        if (train_hit && (int'(i_train.slot) == slot)) begin
           if (i_train.short_train) begin
             pending_r[slot] <= 1'b0;
             free_r[slot] <= 1'b1;
@@ -240,10 +245,9 @@ module bcr_eq_sched
     i_desc_valid && i_desc.admitted |-> free_prev_r[i_desc.slot] && !pending_r[i_desc.slot];
   endproperty
 
-  property p_train_slot;
+  property p_train_once;
     @(posedge i_clk) disable iff (!i_rst_n)
-    i_train_valid |-> pending_r[i_train.slot] && !eligible_r[i_train.slot]
-        && (seq_r[i_train.slot] == i_train.seq) && !(i_train.short_train && i_train.short_len);
+    train_hit |-> !eligible_r[i_train.slot] && !(i_train.short_train && i_train.short_len);
   endproperty
 
   property p_one_job;
@@ -269,8 +273,8 @@ module bcr_eq_sched
   assert property (p_desc_order);
   a_admit_free :
   assert property (p_admit_free);
-  a_train_slot :
-  assert property (p_train_slot);
+  a_train_once :
+  assert property (p_train_once);
   a_one_job :
   assert property (p_one_job);
   a_job_deadline :
