@@ -16,6 +16,7 @@ rtl/bcr_side_pipe.sv
 
 // units, each after its own helper modules
 rtl/bcr_delay_line.sv
+rtl/bcr_framer.sv
 rtl/bcr_ingress.sv
 rtl/bcr_xcorr_csa.sv
 rtl/bcr_xcorr_acc.sv

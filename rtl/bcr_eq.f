@@ -13,6 +13,7 @@ rtl/bcr_ram_1p.sv
 rtl/bcr_cordic.sv
 rtl/bcr_side_pipe.sv
 rtl/bcr_delay_line.sv
+rtl/bcr_framer.sv
 rtl/bcr_nco_phase.sv
 rtl/bcr_nco_lut.sv
 

@@ -73,87 +73,46 @@ module bcr_ingress
 
   assign o_now = now_r;
 
-  // input register
-  logic                 in_valid_r;
-  beat_t                in_data_r;
-  tuser_in_t            in_user_r;
-  logic                 in_last_r;
-  est_cfg_t             in_cfg_r;
-  logic      [TS_W-1:0] in_time_r;
+  // input register and framing
+  logic                       in_valid_r;
+  beat_t                      in_data_r;
+  tuser_in_t                  in_user_r;
+  logic                       in_last_r;
+  logic      [LANE_CNT_W-1:0] in_lanes;
+  logic                       take_start;
+  logic                       take;
+  logic                       framing_err;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      in_valid_r <= 1'b0;
-    end else begin
-      in_valid_r <= i_s_tvalid;
-    end
-  end
+  bcr_framer #(
+      .SPACING(START_SPACING)
+  ) u_framer (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_s_tvalid   (i_s_tvalid),
+      .i_s_tdata    (i_s_tdata),
+      .i_s_tuser    (i_s_tuser),
+      .i_s_tlast    (i_s_tlast),
+      .o_valid      (in_valid_r),
+      .o_data       (in_data_r),
+      .o_user       (in_user_r),
+      .o_last       (in_last_r),
+      .o_take_start (take_start),
+      .o_take       (take),
+      .o_framing_err(framing_err)
+  );
+
+  assign in_lanes = lane_count(in_last_r, in_user_r.lanes);
+
+  // settings and time of the registered beat
+  est_cfg_t            in_cfg_r;
+  logic     [TS_W-1:0] in_time_r;
 
   always_ff @(posedge i_clk) begin
     if (i_s_tvalid) begin
-      in_data_r <= i_s_tdata;
-      in_user_r <= i_s_tuser;
-      in_last_r <= i_s_tlast;
       in_cfg_r  <= i_est_cfg;
       in_time_r <= now_r;
     end
   end
-
-  // framing
-  logic             open_r;
-  logic             discard_r;
-  logic [GAP_W-1:0] gap_r;
-  logic             open_next;
-  logic             discard_next;
-  logic             in_start;
-  logic             spacing_ok;
-  logic             take_start;
-  logic             take_cont;
-  logic             take;
-  logic             framing_err;
-
-  assign in_start = in_valid_r && in_user_r.start;
-  assign spacing_ok = (gap_r >= GAP_W'(START_SPACING));
-  assign take_start = in_start && spacing_ok;
-  assign take_cont = in_valid_r && !in_user_r.start && open_r;
-  assign take = take_start || take_cont;
-  assign framing_err = (in_start && !spacing_ok)
-                    || (in_valid_r && !in_user_r.start && !open_r && !discard_r);
-
-  always_comb begin
-    open_next    = open_r;
-    discard_next = discard_r;
-    if (!in_valid_r) begin
-      open_next = 1'b0;
-    end else if (in_user_r.start) begin
-      open_next    = spacing_ok && !in_last_r;
-      discard_next = !spacing_ok && !in_last_r;
-    end else if (in_last_r) begin
-      open_next    = 1'b0;
-      discard_next = 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      open_r    <= 1'b0;
-      discard_r <= 1'b0;
-      gap_r     <= GAP_W'(START_SPACING);
-    end else begin
-      open_r    <= open_next;
-      discard_r <= discard_next;
-      if (take_start) begin
-        gap_r <= GAP_W'(1);
-      end else if (!spacing_ok) begin
-        gap_r <= gap_r + 1'b1;
-      end
-    end
-  end
-
-  // lane count of the beat
-  logic [LANE_CNT_W-1:0] in_lanes;
-
-  assign in_lanes = lane_count(in_last_r, in_user_r.lanes);
 
   // admission
   logic [SLOT_W-1:0] free_slot;
