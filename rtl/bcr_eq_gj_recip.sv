@@ -55,7 +55,11 @@ module bcr_eq_gj_recip
   logic [STAGES-1:0] valid_r;
 
   always_ff @(posedge i_clk) begin
-    valid_r <= {valid_r[STAGES-2:0], i_valid};
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[STAGES-2:0], i_valid};
+    end
   end
 
   assign o_valid = valid_r[STAGES-1];
