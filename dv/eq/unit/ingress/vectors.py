@@ -10,7 +10,7 @@ ROOT = Path(__file__).resolve().parents[4]
 sys.path.insert(0, str(ROOT / "dv" / "eq" / "model"))
 
 from eqparams import EqParams  # noqa: E402
-from refmodel import parse_framing  # noqa: E402
+from eqmodel import parse_framing  # noqa: E402
 
 
 class Stimulus:
@@ -238,7 +238,7 @@ def model(p, stim, rng, read_rate):
             bank_writes[cycle] = (bank, word, data)
         bank_at.append(list(value))
 
-    # framing from the carrier recovery model, which the equalizer shares
+    # framing of the block model
     sc = SimpleNamespace(rst_n=rst, tvalid=[c["valid"] for c in cycles], tuser=tuser,
                          tlast=[c["last"] for c in cycles], beat_ref=list(range(n)))
     bursts, framing, truncations, _, _ = parse_framing(p, sc)
