@@ -1,0 +1,93 @@
+module bcr_eq_cov_target
+  import bcr_pkg::*;
+  import bcr_eq_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // one read, step taken on the first beat of a sweep
+    input logic             i_valid,
+    input logic             i_first,
+    input logic [EST_W-1:0] i_step,
+    input logic [AMP_W-1:0] i_amp,
+
+    // reference of that read, RD_LAT cycles later
+    input ref_beat_t i_ref,
+
+    // target tributaries, RD_LAT + 2 cycles after the read
+    output sym_t [TRIBS-1:0][LANES-1:0] o_t
+);
+
+  localparam logic [EST_W-1:0] INDEX_ROUND = EST_W'(1) << (EST_W - LUT_IDX_W - 1);
+  localparam int SUM_W = AMP_W + LUT_W + 3;
+  localparam int T_SHIFT = 11;
+
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  logic                                phase_valid;
+  logic                                phase_first;
+  logic      [LANES-1:0][   EST_W-1:0] phase_theta;
+  logic      [LANES-1:0][   LUT_W-1:0] lut_cos;
+  logic      [LANES-1:0][   LUT_W-1:0] lut_sin;
+  ref_beat_t                           ref_r;
+
+  // phase of each lane
+  bcr_nco_phase #(
+      .OFFSET(INDEX_ROUND)
+  ) u_phase (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .i_first(i_first),
+      .i_step (i_step),
+      .o_valid(phase_valid),
+      .o_first(phase_first),
+      .o_theta(phase_theta)
+  );
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    bcr_nco_lut u_lut (
+        .i_clk(i_clk),
+        .i_idx(phase_theta[lane][EST_W-1-:LUT_IDX_W]),
+        .o_cos(lut_cos[lane]),
+        .o_sin(lut_sin[lane])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    ref_r <= i_ref;
+  end
+
+  // (A (+-c) + A (+-s) + 2^10) >>> 11, with each negation as an inversion plus A
+  function automatic sym_t rotate(input logic [AMP_W-1:0] amp, input logic [LUT_W-1:0] c,
+                                  input logic neg_c, input logic [LUT_W-1:0] s, input logic neg_s);
+    sum_t amp_wide;
+    sum_t c_wide;
+    sum_t s_wide;
+    sum_t sum;
+    amp_wide = sum_t'(amp);
+    c_wide = sum_t'(signed'(c ^ {LUT_W{neg_c}}));
+    s_wide = sum_t'(signed'(s ^ {LUT_W{neg_s}}));
+    sum = amp_wide * c_wide + amp_wide * s_wide + (neg_c ? amp_wide : '0)
+        + (neg_s ? amp_wide : '0) + sum_t'(1 << (T_SHIFT - 1));
+    return sym_t'(sum >>> T_SHIFT);
+  endfunction
+
+  // target, bits of the reference set for -1
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int pol = 0; pol < 2; pol++) begin
+        logic neg_i;
+        logic neg_q;
+        neg_i = ref_r[lane][2*pol];
+        neg_q = ref_r[lane][2*pol+1];
+        o_t[2*pol][lane] <= rotate(i_amp, lut_cos[lane], neg_i, lut_sin[lane], !neg_q);
+        o_t[2*pol+1][lane] <= rotate(i_amp, lut_cos[lane], neg_q, lut_sin[lane], neg_i);
+      end
+    end
+  end
+
+  logic unused_ok;
+  assign unused_ok = &{1'b0, phase_valid, phase_first};
+
+endmodule
