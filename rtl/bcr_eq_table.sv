@@ -358,6 +358,10 @@ module bcr_eq_table
   assign unused_ok = &{1'b0, i_desc.cfg, i_desc.slot, i_train.slot, i_job_seq};
 
   // checks
+  if (DEC_LEAD - SET_LEAD != 2) begin : g_bad_lead
+    $error("bcr_eq_table: the set leaves two cycles after the choice");
+  end
+
   logic [EQ_SEQ_W-1:0] pop_seq_r;
   logic [EQ_TS_W-1:0] head_age;
 
