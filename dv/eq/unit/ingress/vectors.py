@@ -348,10 +348,12 @@ def plan_reads(p, rng, n, rst, low, store_writes, snap_writes, sweeps, read_rate
             return None
         return word[1], snap[1]
 
+    # every other sweep runs backwards, so the last training beat is read at the earliest start
     reads = {}
-    for start, slot, tb in sweeps:
-        for beat in range(tb):
-            cycle = start + beat
+    for number, (start, slot, tb) in enumerate(sweeps):
+        for step in range(tb):
+            beat = tb - 1 - step if number % 2 else step
+            cycle = start + step
             if cycle in reads or cycle + p.rd_lat >= n:
                 continue
             found = stable(slot, beat, cycle)
