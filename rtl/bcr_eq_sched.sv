@@ -24,8 +24,7 @@ module bcr_eq_sched
   localparam int ACQ_IDX_W = T_IDX_W + EQ_M_W;
   localparam int ACQ_ROWS = 1 << ACQ_IDX_W;
 
-  // Job length and the last age at which a job may start, one entry per T and M. Entries of
-  // settings the registers refuse hold the longest job.
+  // job length for each T and M, the longest one for settings the registers refuse
   function automatic logic [ACQ_ROWS*ACQ_W-1:0] acq_table();
     logic [ACQ_ROWS*ACQ_W-1:0] table_bits;
     int t;
@@ -103,6 +102,8 @@ module bcr_eq_sched
   // dropped takes the cycle, so nothing starts in it.
   logic [EQ_SLOTS-1:0] waiting;
 
+  // The deadline reads as met until the job length is looked up, four cycles after the first
+  // beat. No job can miss it that early, as g_bad_margin checks.
   always_comb begin
     for (int slot = 0; slot < EQ_SLOTS; slot++) begin
       waiting[slot] = pending_r[slot] && eligible_r[slot];
@@ -211,6 +212,9 @@ module bcr_eq_sched
   assign unused_ok = &{1'b0, i_desc.src};
 
   // checks
+  if (EQ_DELAY_LIMIT - ACQ_MAX < 5) begin : g_bad_margin
+    $error("bcr_eq_sched: a job could miss its deadline before its length is known");
+  end
   if (EQ_SLOTS != 2) begin : g_bad_slots
     $error("bcr_eq_sched: the job order is kept for two slots only");
   end
