@@ -424,13 +424,16 @@ def main():
     parser.add_argument("build", type=Path)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--lanes", type=int, default=64)
+    parser.add_argument("--ntaps", type=int, default=7)
+    parser.add_argument("--t-max", type=int, default=512)
+    parser.add_argument("--m-max", type=int, default=16)
     parser.add_argument("--cycles", type=int, default=20000)
     parser.add_argument("--reset-rate", type=float, default=0.01)
     parser.add_argument("--read-rate", type=float, default=0.6)
     parser.add_argument("--jitter", type=float, default=0.03)
     args = parser.parse_args()
 
-    p = EqParams(lanes=args.lanes)
+    p = EqParams(lanes=args.lanes, ntaps=args.ntaps, t_max=args.t_max, m_max=args.m_max)
     rng = random.Random(args.seed)
     stim = Stimulus(p, rng)
     if args.mode == "directed":
