@@ -115,14 +115,22 @@ module bcr_eq_gj
   a0_t              a0_in[R_CORRS];
   logic [A0_MAG_W-1:0] a0_mag;
 
+  for (genvar index = 0; index < R_CORRS; index++) begin : g_a0
+    if (diag_index(index) != 0) begin : g_diag
+      assign a0_in[index] = a0_t'(i_r[index]) + a0_t'({1'b0, i_lambda});
+    end else begin : g_off
+      assign a0_in[index] = a0_t'(i_r[index]);
+    end
+  end
+
+  // The diagonal, after its add, joins the magnitude in the next cycle to keep the add and
+  // the OR tree apart.
   always_comb begin
     a0_mag = '0;
     for (int index = 0; index < R_CORRS; index++) begin
-      a0_in[index] = a0_t'(i_r[index]);
-      if (diag_index(index) != 0) begin
-        a0_in[index] = a0_in[index] + a0_t'({1'b0, i_lambda});
+      if (diag_index(index) == 0) begin
+        a0_mag = a0_mag | (a0_in[index][A0_MAG_W-1:0] ^ {A0_MAG_W{a0_in[index][A0_MAG_W]}});
       end
-      a0_mag = a0_mag | (a0_in[index][A0_MAG_W-1:0] ^ {A0_MAG_W{a0_in[index][A0_MAG_W]}});
     end
   end
 
@@ -139,7 +147,18 @@ module bcr_eq_gj
   logic [GJ_SHIFT_W-1:0] sh0_r;
   gj_m_t                 a0_scaled[R_CORRS];
 
-  assign sh0_value = (bit_length(a0_mag_r) > GJ_W - 1) ? bit_length(a0_mag_r) - (GJ_W - 1) : 0;
+  logic [A0_MAG_W-1:0] full_mag;
+
+  always_comb begin
+    full_mag = a0_mag_r;
+    for (int index = 0; index < R_CORRS; index++) begin
+      if (diag_index(index) != 0) begin
+        full_mag = full_mag | (a0_r[index][A0_MAG_W-1:0] ^ {A0_MAG_W{a0_r[index][A0_MAG_W]}});
+      end
+    end
+  end
+
+  assign sh0_value = (bit_length(full_mag) > GJ_W - 1) ? bit_length(full_mag) - (GJ_W - 1) : 0;
   assign sh0 = GJ_SHIFT_W'(sh0_value);
 
   always_comb begin

@@ -15,6 +15,11 @@ module bcr_eq_gj_row
   typedef logic signed [GJ_PROD_W-1:0] prod_t;
 
   localparam int DIFF_MAG_W = GJ_PROD_W - 1;
+  localparam int LOW_W = GJ_W / 2;
+  localparam int HIGH_W = GJ_W - LOW_W;
+  localparam int PART_W = GJ_W + HIGH_W + 1;
+
+  typedef logic signed [PART_W-1:0] part_t;
 
   // Lane l of a row holds stored column l, and lane DIM the diagonal entry that the in-place
   // store keeps aside. Lane 0 is the pivot column: its own entry there is taken as zero, the
@@ -30,26 +35,55 @@ module bcr_eq_gj_row
     return length;
   endfunction
 
+  // The two products are taken in halves of the shared factor, so that each cycle holds a
+  // GJ_W x GJ_W/2 multiply and the full carry-propagate add falls in the next stage.
+  function automatic part_t low_part(input logic [LOW_W-1:0] low, input gj_m_t value);
+    return part_t'(signed'({1'b0, low})) * part_t'(value);
+  endfunction
+
+  function automatic part_t high_part(input logic signed [HIGH_W-1:0] high, input gj_m_t value);
+    return part_t'(high) * part_t'(value);
+  endfunction
+
   // products
-  prod_t prod_a_r[DIM+1];
-  prod_t prod_b_r[DIM+1];
+  part_t a_low_r[DIM+1];
+  part_t a_high_r[DIM+1];
+  part_t b_low_r[DIM+1];
+  part_t b_high_r[DIM+1];
+  gj_m_t a_operand[DIM+1];
+  gj_m_t b_operand[DIM+1];
+
+  always_comb begin
+    for (int l = 0; l <= DIM; l++) begin
+      a_operand[l] = (l == 0) ? '0 : i_row[l];
+      if (l == 0) begin
+        b_operand[l] = i_pivot_row[DIM];
+      end else if (l == DIM) begin
+        b_operand[l] = '0;
+      end else begin
+        b_operand[l] = i_pivot_row[l];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (i_mul_en) begin
       for (int l = 0; l <= DIM; l++) begin
-        if (l == 0) begin
-          prod_a_r[l] <= '0;
-        end else begin
-          prod_a_r[l] <= prod_t'(i_pivot) * prod_t'(i_row[l]);
-        end
-        if (l == 0) begin
-          prod_b_r[l] <= prod_t'(i_row[0]) * prod_t'(i_pivot_row[DIM]);
-        end else if (l == DIM) begin
-          prod_b_r[l] <= '0;
-        end else begin
-          prod_b_r[l] <= prod_t'(i_row[0]) * prod_t'(i_pivot_row[l]);
-        end
+        a_low_r[l]  <= low_part(i_pivot[LOW_W-1:0], a_operand[l]);
+        a_high_r[l] <= high_part(i_pivot[GJ_W-1:LOW_W], a_operand[l]);
+        b_low_r[l]  <= low_part(i_row[0][LOW_W-1:0], b_operand[l]);
+        b_high_r[l] <= high_part(i_row[0][GJ_W-1:LOW_W], b_operand[l]);
       end
+    end
+  end
+
+  prod_t prod_a[DIM+1];
+  prod_t prod_b[DIM+1];
+
+  always_comb begin
+    for (int l = 0; l <= DIM; l++) begin
+      prod_a[l] = (prod_t'(a_high_r[l]) <<< LOW_W) + prod_t'(a_low_r[l]);
+      prod_b[l] = (prod_t'(b_high_r[l]) <<< LOW_W) + prod_t'(b_low_r[l]);
     end
   end
 
@@ -62,7 +96,8 @@ module bcr_eq_gj_row
   always_comb begin
     mag_or = '0;
     for (int l = 0; l <= DIM; l++) begin
-      diff[l] = prod_a_r[l] - prod_b_r[l];
+      diff[l] = (prod_t'(a_high_r[l]) <<< LOW_W) + prod_t'(a_low_r[l]) -
+          (prod_t'(b_high_r[l]) <<< LOW_W) - prod_t'(b_low_r[l]);
       mag_or  = mag_or | (diff[l][DIFF_MAG_W-1:0] ^ {DIFF_MAG_W{diff[l][DIFF_MAG_W]}});
     end
   end
@@ -97,7 +132,7 @@ module bcr_eq_gj_row
 
   always_comb begin
     for (int l = 0; l <= DIM; l++) begin
-      diff_wide = {prod_a_r[l][GJ_PROD_W-1], prod_a_r[l]} - {prod_b_r[l][GJ_PROD_W-1], prod_b_r[l]};
+      diff_wide = {prod_a[l][GJ_PROD_W-1], prod_a[l]} - {prod_b[l][GJ_PROD_W-1], prod_b[l]};
       diff_fits[l] = (diff_wide[GJ_PROD_W] == diff_wide[GJ_PROD_W-1]);
       norm_wide = $signed({diff_r[l], {(GJ_W - 1) {1'b0}}}) >>> row_nb;
       norm_fits[l] = (norm_wide == WIDE_W'(o_row[l]));

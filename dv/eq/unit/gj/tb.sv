@@ -141,12 +141,15 @@ module tb;
     end
   end
 
+  // the set is built in a variable and given to the port in one assignment
   task automatic drive(input int n);
+    r_set_t value;
+    for (int k = 0; k < R_CORRS; k++) begin
+      value[k] = R_W'(c_r[n][k]);
+    end
     valid <= 1'b1;
     lambda <= LAMBDA_W'(c_lambda[n]);
-    for (int k = 0; k < R_CORRS; k++) begin
-      r[k] <= R_W'(c_r[n][k]);
-    end
+    r <= value;
     started++;
     start_cycle = cycle;
     @(posedge clk);
