@@ -42,11 +42,11 @@ module bcr_eq_foe
   } pair_t;
 
   // job state
-  logic                  busy_r;
-  logic [    EQ_M_W-1:0] m_r;
-  logic [  SWEEP_W-1:0] passes_r;
-  logic [      TB_W-1:0] beats_r;
-  logic                  done;
+  logic               busy_r;
+  logic [ EQ_M_W-1:0] m_r;
+  logic [SWEEP_W-1:0] passes_r;
+  logic [   TB_W-1:0] beats_r;
+  logic               done;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -170,8 +170,8 @@ module bcr_eq_foe
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      c0_term_s2[lane] <= (square(c0_beat_s1.x[lane].i) + square(c0_beat_s1.x[lane].q)
-          + square(c0_beat_s1.y[lane].i) + square(c0_beat_s1.y[lane].q)) << 1;
+      c0_term_s2[lane] <= (square(c0_beat_s1.x[lane].i) + square(c0_beat_s1.x[lane].q) +
+                           square(c0_beat_s1.y[lane].i) + square(c0_beat_s1.y[lane].q)) << 1;
     end
   end
 
@@ -308,7 +308,7 @@ module bcr_eq_foe
   pair_t pair_rd;
 
   assign pair_we = valid_r[3] && last_r[3];
-  assign issue = busy_r && (issued_r < written_r) && (int'(gap_r) >= SOLVE_PASS_MIN);
+  assign issue   = busy_r && (issued_r < written_r) && (int'(gap_r) >= SOLVE_PASS_MIN);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -424,7 +424,7 @@ module bcr_eq_foe
 
   // checks
   logic                  track_r;
-  logic [  SWEEP_W-1:0] exp_sweep_r;
+  logic [   SWEEP_W-1:0] exp_sweep_r;
   logic [BEAT_IDX_W-1:0] exp_beat_r;
   logic                  w_sent_r;
   logic                  rf_read;
@@ -467,8 +467,7 @@ module bcr_eq_foe
     return wide[FOE_ACC_W] == wide[FOE_ACC_W-1];
   endfunction
 
-  function automatic logic c0_fits(input logic [FOE_C0_W-1:0] base,
-                                   input logic [FOE_C0_W-1:0] sum,
+  function automatic logic c0_fits(input logic [FOE_C0_W-1:0] base, input logic [FOE_C0_W-1:0] sum,
                                    input logic [FOE_C0_W-1:0] carry);
     logic [FOE_C0_W:0] wide;
     wide = (FOE_C0_W + 1)'(base) + (FOE_C0_W + 1)'(FOE_C0_W'(sum + carry));

@@ -54,10 +54,10 @@ module bcr_eq_foe_term
   always_comb begin
     logic signed [3:0] twice_re;
     logic signed [3:0] twice_im;
-    twice_re = agree(i_ref[0], i_ref_lag[0]) + agree(i_ref[1], i_ref_lag[1])
-        + agree(i_ref[2], i_ref_lag[2]) + agree(i_ref[3], i_ref_lag[3]);
-    twice_im = agree(i_ref[1], i_ref_lag[0]) - agree(i_ref[0], i_ref_lag[1])
-        + agree(i_ref[3], i_ref_lag[2]) - agree(i_ref[2], i_ref_lag[3]);
+    twice_re = agree(i_ref[0], i_ref_lag[0]) + agree(i_ref[1], i_ref_lag[1]) +
+        agree(i_ref[2], i_ref_lag[2]) + agree(i_ref[3], i_ref_lag[3]);
+    twice_im = agree(i_ref[1], i_ref_lag[0]) - agree(i_ref[0], i_ref_lag[1]) +
+        agree(i_ref[3], i_ref_lag[2]) - agree(i_ref[2], i_ref_lag[3]);
     delta_re = i_keep ? weight_t'(twice_re >>> 1) : '0;
     delta_im = i_keep ? weight_t'(twice_im >>> 1) : '0;
   end
@@ -65,8 +65,8 @@ module bcr_eq_foe_term
   // stage 1: conj(delta) r_k and the masked r_k-m
   v_cplx_t v_x_r;
   v_cplx_t v_y_r;
-  cplx_t lag_x_r;
-  cplx_t lag_y_r;
+  cplx_t   lag_x_r;
+  cplx_t   lag_y_r;
 
   always_ff @(posedge i_clk) begin
     v_x_r.i <= scale(i_x.i, delta_re) + scale(i_x.q, delta_im);

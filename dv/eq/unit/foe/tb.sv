@@ -18,14 +18,14 @@ module tb;
   always @(posedge clk) cycle <= cycle + 1;
 
   // unit
-  logic             job_valid;
-  eq_job_t          job;
-  logic             rd_valid;
-  beat_t            rd_data;
-  ref_beat_t        rd_ref;
-  rd_tag_t          rd_tag;
-  logic             w_valid;
-  logic [EST_W-1:0] w;
+  logic                  job_valid;
+  eq_job_t               job;
+  logic                  rd_valid;
+  beat_t                 rd_data;
+  ref_beat_t             rd_ref;
+  rd_tag_t               rd_tag;
+  logic                  w_valid;
+  logic      [EST_W-1:0] w;
 
   bcr_eq_foe u_dut (
       .i_clk      (clk),
@@ -99,8 +99,15 @@ module tb;
         end
       end
       for (int k = 0; k < j_t[j]; k++) begin
-        code = $fscanf(fd, "%d %d %d %d %d", sample[j][0][k], sample[j][1][k], sample[j][2][k],
-                       sample[j][3][k], ref_bits[j][k]);
+        code = $fscanf(
+            fd,
+            "%d %d %d %d %d",
+            sample[j][0][k],
+            sample[j][1][k],
+            sample[j][2][k],
+            sample[j][3][k],
+            ref_bits[j][k]
+        );
         if (code != 5) begin
           $display("FAIL %s symbol %0d of job %0d unreadable", name, k, j);
           $finish;
@@ -143,7 +150,7 @@ module tb;
     rd_tag.first = beat == 0;
     rd_tag.last  = beat == beats - 1;
     for (int lane = 0; lane < LANES; lane++) begin
-      k = beat * LANES + lane;
+      k                 = beat * LANES + lane;
       rd_data.x[lane].i = sym_t'(sample[j][0][k]);
       rd_data.x[lane].q = sym_t'(sample[j][1][k]);
       rd_data.y[lane].i = sym_t'(sample[j][2][k]);
@@ -159,15 +166,15 @@ module tb;
     beats  = j_t[j] / LANES;
     passes = (j_m[j] + 1) / 2;
     if (cycle > j_start[j]) begin
-      fail($sformatf("job %0d scheduled at cycle %0d, after the stream of the job before", j,
-                     j_start[j]));
+      fail($sformatf(
+           "job %0d scheduled at cycle %0d, after the stream of the job before", j, j_start[j]));
     end
     wait_until(j_start[j]);
-    job_valid    = 1'b1;
-    job.cfg.t    = T_W'(j_t[j]);
-    job.cfg.m    = EQ_M_W'(j_m[j]);
-    job.seq      = EQ_SEQ_W'(j);
-    started[j]   = 1'b1;
+    job_valid  = 1'b1;
+    job.cfg.t  = T_W'(j_t[j]);
+    job.cfg.m  = EQ_M_W'(j_m[j]);
+    job.seq    = EQ_SEQ_W'(j);
+    started[j] = 1'b1;
     next_cycle();
     idle_inputs();
     wait_until(j_start[j] + RD_LAT);
@@ -204,8 +211,17 @@ module tb;
         checks++;
         if (w !== EST_W'(j_w[next_w])) begin
           wrong++;
-          fail($sformatf("job %0d (T %0d, M %0d, C(0) %0d) w %0d, expected %0d", next_w,
-                         j_t[next_w], j_m[next_w], j_c0[next_w], $signed(w), j_w[next_w]));
+          fail($sformatf(
+               "job %0d (T %0d, M %0d, C(0) %0d) w %0d, expected %0d",
+               next_w,
+               j_t[next_w],
+               j_m[next_w],
+               j_c0[next_w],
+               $signed(
+                   w
+               ),
+               j_w[next_w]
+               ));
         end
         checks++;
         if (cycle > deadline) begin
