@@ -104,6 +104,13 @@ def make_bursts(p, rng, scenario, count):
         kind = length_kind(rng, mix)
         b = new_burst(p, rng, c, kind, srcs)
         bursts.append(b)
+        if scenario == "dense":
+            # bursts of up to three beats, three cycles apart, keep the queue near its fullest
+            b.t = rng.choice([t for t in (64, 128) if t <= p.t_max])
+            b.length = rng.randint(1, 3 * p.lanes)
+            b.last = c + -(-b.length // p.lanes) - 1
+            c += 3
+            continue
         if scenario == "short" and kind == "short_train" and rng.random() < 0.8:
             # the next first beat on either side of the release of this slot
             c = max(c + 3, b.last + 3 + rng.choice([-1, 0, 0, 1]))
@@ -302,7 +309,7 @@ def slot_states(p, bursts, resets, end):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("scenario", choices=["mixed", "deadline", "short", "table", "reset"])
+    parser.add_argument("scenario", choices=["mixed", "deadline", "short", "table", "reset", "dense"])
     parser.add_argument("out")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--bursts", type=int, default=120)
