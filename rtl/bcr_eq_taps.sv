@@ -18,11 +18,19 @@ module bcr_eq_taps
   // S sums four columns of X a cycle, so DIM / 4 = NTAPS chunks
   localparam int LANES_S = TRIBS;
   localparam int CHUNKS = DIM / LANES_S;
-  localparam int XP_W = GJ_W + P_W;
-  localparam int PAIR_W = XP_W + 1;
-  localparam int QUAD_W = XP_W + 2;
-  localparam int Q_W = RECIP_W + 1;
   localparam int SUM_W = bcr_eq_pkg::S_W;
+
+  // P is taken in halves, so that every multiply is at most GJ_W x GJ_W
+  localparam int P_LOW_W = P_W / 2;
+  localparam int P_HIGH_W = P_W - P_LOW_W;
+  localparam int XP_W = GJ_W + P_LOW_W + 1;
+  localparam int XP4_W = XP_W + 2;
+  localparam int XPACC_W = XP_W + $clog2(DIM);
+
+  // S q in three chunks of S
+  localparam int SQ_CHUNK = GJ_W;
+  localparam int Q_W = RECIP_W + 1;
+  localparam int SQP_W = SQ_CHUNK + Q_W;
   localparam int TP_W = SUM_W + Q_W;
   localparam int SW_W = $clog2(TP_W);
 
@@ -31,36 +39,48 @@ module bcr_eq_taps
   localparam int SW_BASE = GJ_W - 2 - TAP_FRAC + ONE_SHIFT;
 
   localparam int TAPS = DIM * TRIBS;
-  localparam int FP_W = W_TAP + P_W;
+  localparam int FP_W = W_TAP + P_LOW_W + 1;
   localparam int F1_N = (TAPS + 3) / 4;
   localparam int F2_N = (F1_N + 3) / 4;
   localparam int F3_N = (F2_N + 3) / 4;
   localparam int F1_W = FP_W + 2;
   localparam int F2_W = FP_W + 4;
   localparam int F3_W = FP_W + 6;
-  localparam int FSUM_W = FP_W + 8;
+  localparam int FS_W = FP_W + 8;
+  localparam int FSUM_W = FS_W + P_LOW_W + 1;
   localparam int ER_W = max2(FSUM_W, ET_W + TAP_FRAC + 1) + 1;
   localparam int CMP_W = ER_W + 7 + 1;
   localparam int D_W = ET_W + TAP_FRAC;
   localparam int DIV_W = D_W + 2;
+  localparam int ET_LOW_W = ET_W / 2;
+  localparam int THR_PROD_W = ET_W + EQ_THR_W;
   localparam int DIGITS = QUAL_EQ_W / 2;
   localparam logic [QUAL_EQ_W-1:0] QUAL_MAX = '1;
 
   // schedule, in cycles after i_valid
   localparam int T_SEL = 1;
-  localparam int T_ACC = T_SEL + 4;
-  localparam int T_TPROD = T_ACC + CHUNKS;
-  localparam int T_SHIFT = T_TPROD + 1;
-  localparam int T_TAP = T_SHIFT + 1;
-  localparam int T_FPROD = T_TAP + 1;
-  localparam int T_ER = T_FPROD + 5;
+  localparam int T_ACC = T_SEL + 3;
+  localparam int T_S = T_ACC + CHUNKS;
+  localparam int T_SQ = T_S + 1;
+  localparam int T_TAP = T_SQ + 5;
+  localparam int T_ER = T_TAP + 6;
   localparam int T_DIV = T_ER + 1;
   localparam int T_OUT = T_DIV + 1 + DIGITS;
   localparam int CNT_W = $clog2(T_OUT + 2);
 
-  typedef logic signed [XP_W-1:0] prod_t;
+  typedef logic signed [XP_W-1:0] xp_t;
+  typedef logic signed [XPACC_W-1:0] xpacc_t;
   typedef logic signed [SUM_W-1:0] s_t;
+  typedef logic signed [SQP_W-1:0] sq_t;
   typedef logic signed [TP_W-1:0] tp_t;
+
+  function automatic logic signed [P_LOW_W:0] p_low(input logic [P_LOW_W-1:0] bits);
+    return signed'({1'b0, bits});
+  endfunction
+
+  function automatic logic signed [P_HIGH_W-1:0] p_high(input logic [P_HIGH_W-1:0] bits);
+    return signed'(bits);
+  endfunction
 
   // control
   logic             busy_r;
@@ -88,10 +108,29 @@ module bcr_eq_taps
 
   assign o_valid = out_valid_r;
 
+  // inputs held for the job, taken into registers
+  p_set_t                 p_r;
+  logic [DIM-1:0]         ok_r;
+  logic [RECIP_W-1:0]     q_r[DIM];
+  logic [ET_W-1:0]        et_r;
+  logic [EQ_THR_W-1:0]    thr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      p_r   <= i_p;
+      ok_r  <= i_gj.pivot_ok;
+      et_r  <= i_et;
+      thr_r <= i_thr;
+      for (int row = 0; row < DIM; row++) begin
+        q_r[row] <= i_gj.q[row];
+      end
+    end
+  end
+
   // operands of one chunk
-  int                    chunk;
-  gj_m_t                 op_x_r[DIM][LANES_S];
-  p_val_t                op_p_r[LANES_S][TRIBS];
+  int     chunk;
+  gj_m_t  op_x_r[DIM][LANES_S];
+  p_val_t op_p_r[LANES_S][TRIBS];
 
   assign chunk = int'(cnt_r) - T_SEL;
 
@@ -103,18 +142,21 @@ module bcr_eq_taps
             op_x_r[row][lane] <= i_gj.x[row][k*LANES_S+lane];
           end
           for (int c = 0; c < TRIBS; c++) begin
-            op_p_r[lane][c] <= i_p[(k*LANES_S+lane)*TRIBS+c];
+            op_p_r[lane][c] <= p_r[(k*LANES_S+lane)*TRIBS+c];
           end
         end
       end
     end
   end
 
-  // S = X P, four products a row and column each cycle
-  prod_t                   prod_r[DIM][TRIBS][LANES_S];
-  logic signed [PAIR_W-1:0] pair_r[DIM][TRIBS][2];
-  logic signed [QUAD_W-1:0] quad_r[DIM][TRIBS];
-  s_t                      acc_r[DIM][TRIBS];
+  // S = X P, four products a row and column each cycle, by halves of P
+  xp_t                     low_r[DIM][TRIBS][LANES_S];
+  xp_t                     high_r[DIM][TRIBS][LANES_S];
+  logic signed [XP4_W-1:0] low4_r[DIM][TRIBS];
+  logic signed [XP4_W-1:0] high4_r[DIM][TRIBS];
+  xpacc_t                  acc_low_r[DIM][TRIBS];
+  xpacc_t                  acc_high_r[DIM][TRIBS];
+  s_t                      s_r[DIM][TRIBS];
   logic                    acc_first;
   logic                    acc_en;
 
@@ -125,18 +167,21 @@ module bcr_eq_taps
     for (int row = 0; row < DIM; row++) begin
       for (int c = 0; c < TRIBS; c++) begin
         for (int lane = 0; lane < LANES_S; lane++) begin
-          prod_r[row][c][lane] <= prod_t'(op_x_r[row][lane]) * prod_t'(op_p_r[lane][c]);
+          low_r[row][c][lane]  <= xp_t'(op_x_r[row][lane]) * xp_t'(p_low(op_p_r[lane][c][P_LOW_W-1:0]));
+          high_r[row][c][lane] <= xp_t'(op_x_r[row][lane]) * xp_t'(p_high(op_p_r[lane][c][P_W-1:P_LOW_W]));
         end
-        for (int half = 0; half < 2; half++) begin
-          pair_r[row][c][half] <= PAIR_W'(prod_r[row][c][2*half]) +
-              PAIR_W'(prod_r[row][c][2*half+1]);
-        end
-        quad_r[row][c] <= QUAD_W'(pair_r[row][c][0]) + QUAD_W'(pair_r[row][c][1]);
+        low4_r[row][c] <= XP4_W'(low_r[row][c][0]) + XP4_W'(low_r[row][c][1]) +
+            XP4_W'(low_r[row][c][2]) + XP4_W'(low_r[row][c][3]);
+        high4_r[row][c] <= XP4_W'(high_r[row][c][0]) + XP4_W'(high_r[row][c][1]) +
+            XP4_W'(high_r[row][c][2]) + XP4_W'(high_r[row][c][3]);
         if (acc_first) begin
-          acc_r[row][c] <= s_t'(quad_r[row][c]);
+          acc_low_r[row][c]  <= xpacc_t'(low4_r[row][c]);
+          acc_high_r[row][c] <= xpacc_t'(high4_r[row][c]);
         end else if (acc_en) begin
-          acc_r[row][c] <= acc_r[row][c] + s_t'(quad_r[row][c]);
+          acc_low_r[row][c]  <= acc_low_r[row][c] + xpacc_t'(low4_r[row][c]);
+          acc_high_r[row][c] <= acc_high_r[row][c] + xpacc_t'(high4_r[row][c]);
         end
+        s_r[row][c] <= (s_t'(acc_high_r[row][c]) <<< P_LOW_W) + s_t'(acc_low_r[row][c]);
       end
     end
   end
@@ -152,17 +197,23 @@ module bcr_eq_taps
   end
 
   always_ff @(posedge i_clk) begin
-    for (int row = 0; row < DIM; row++) begin
-      sw_r[row] <= SW_W'(sw_value[row] - 1);
+    if (i_valid) begin
+      for (int row = 0; row < DIM; row++) begin
+        sw_r[row] <= SW_W'(sw_value[row] - 1);
+      end
     end
   end
 
-  // taps
+  // taps, S q from three chunks of S
+  sq_t  sq_r[DIM][TRIBS][3];
+  logic signed [SQP_W:0] mid_r[DIM][TRIBS];
+  logic [SQ_CHUNK-1:0]  low_bits_r[DIM][TRIBS];
   tp_t  tprod_r[DIM][TRIBS];
   tp_t  tshift_r[DIM][TRIBS];
   tap_t tap_r[DIM][TRIBS];
   tap_t tap_value[DIM][TRIBS];
   tp_t  rounded[DIM][TRIBS];
+  logic signed [SQP_W:0] top_sum[DIM][TRIBS];
 
   function automatic tap_t sat_tap(input tp_t value);
     if (value > tp_t'((1 << (W_TAP - 1)) - 1)) begin
@@ -174,11 +225,19 @@ module bcr_eq_taps
     return tap_t'(value);
   endfunction
 
+  function automatic sq_t s_chunk(input s_t value, input int index);
+    if (index == 2) begin
+      return sq_t'(signed'(value[SUM_W-1:2*SQ_CHUNK]));
+    end
+    return sq_t'(signed'({1'b0, value[index*SQ_CHUNK+:SQ_CHUNK]}));
+  endfunction
+
   always_comb begin
     for (int row = 0; row < DIM; row++) begin
       for (int c = 0; c < TRIBS; c++) begin
-        rounded[row][c]   = (tshift_r[row][c] + tp_t'(1)) >>> 1;
-        tap_value[row][c] = i_gj.pivot_ok[row] ? sat_tap(rounded[row][c]) : '0;
+        top_sum[row][c] = (SQP_W + 1)'(sq_r[row][c][2]) + (mid_r[row][c] >>> SQ_CHUNK);
+        rounded[row][c] = (tshift_r[row][c] + tp_t'(1)) >>> 1;
+        tap_value[row][c] = ok_r[row] ? sat_tap(rounded[row][c]) : '0;
       end
     end
   end
@@ -186,77 +245,92 @@ module bcr_eq_taps
   always_ff @(posedge i_clk) begin
     for (int row = 0; row < DIM; row++) begin
       for (int c = 0; c < TRIBS; c++) begin
-        tprod_r[row][c]  <= tp_t'(acc_r[row][c]) * tp_t'(signed'({1'b0, i_gj.q[row]}));
+        for (int part = 0; part < 3; part++) begin
+          sq_r[row][c][part] <= s_chunk(s_r[row][c], part) * sq_t'(signed'({1'b0, q_r[row]}));
+        end
+        mid_r[row][c] <= (SQP_W + 1)'(sq_r[row][c][1]) + (SQP_W + 1)'(sq_r[row][c][0] >>> SQ_CHUNK);
+        low_bits_r[row][c] <= sq_r[row][c][0][SQ_CHUNK-1:0];
+        tprod_r[row][c] <= tp_t'({top_sum[row][c], mid_r[row][c][SQ_CHUNK-1:0],
+                                  low_bits_r[row][c]});
         tshift_r[row][c] <= tprod_r[row][c] >>> sw_r[row];
-        tap_r[row][c]    <= tap_value[row][c];
+        tap_r[row][c] <= tap_value[row][c];
       end
     end
   end
 
-  // F, the sum of W P, in a tree of four-input adds
-  logic signed [FP_W-1:0] fprod_r[TAPS];
-  logic signed [F1_W-1:0] f1_r[F1_N];
-  logic signed [F2_W-1:0] f2_r[F2_N];
-  logic signed [F3_W-1:0] f3_r[F3_N];
+  // F, the sum of W P, by halves of P in trees of four-input adds
+  logic signed [  FP_W-1:0] fprod_r[2][TAPS];
+  logic signed [  F1_W-1:0] f1_r[2][F1_N];
+  logic signed [  F2_W-1:0] f2_r[2][F2_N];
+  logic signed [  F3_W-1:0] f3_r[2][F3_N];
+  logic signed [  FS_W-1:0] fs_r[2];
   logic signed [FSUM_W-1:0] fsum_r;
-  logic signed [F1_W-1:0] f1[F1_N];
-  logic signed [F2_W-1:0] f2[F2_N];
-  logic signed [F3_W-1:0] f3[F3_N];
-  logic signed [FSUM_W-1:0] fsum;
+  logic signed [  F1_W-1:0] f1[2][F1_N];
+  logic signed [  F2_W-1:0] f2[2][F2_N];
+  logic signed [  F3_W-1:0] f3[2][F3_N];
+  logic signed [  FS_W-1:0] fs[2];
 
   always_comb begin
-    for (int group = 0; group < F1_N; group++) begin
-      f1[group] = '0;
-      for (int part = 0; part < 4; part++) begin
-        if (group * 4 + part < TAPS) begin
-          f1[group] = f1[group] + F1_W'(fprod_r[group*4+part]);
+    for (int half = 0; half < 2; half++) begin
+      for (int group = 0; group < F1_N; group++) begin
+        f1[half][group] = '0;
+        for (int part = 0; part < 4; part++) begin
+          if (group * 4 + part < TAPS) begin
+            f1[half][group] = f1[half][group] + F1_W'(fprod_r[half][group*4+part]);
+          end
         end
       end
-    end
-    for (int group = 0; group < F2_N; group++) begin
-      f2[group] = '0;
-      for (int part = 0; part < 4; part++) begin
-        if (group * 4 + part < F1_N) begin
-          f2[group] = f2[group] + F2_W'(f1_r[group*4+part]);
+      for (int group = 0; group < F2_N; group++) begin
+        f2[half][group] = '0;
+        for (int part = 0; part < 4; part++) begin
+          if (group * 4 + part < F1_N) begin
+            f2[half][group] = f2[half][group] + F2_W'(f1_r[half][group*4+part]);
+          end
         end
       end
-    end
-    for (int group = 0; group < F3_N; group++) begin
-      f3[group] = '0;
-      for (int part = 0; part < 4; part++) begin
-        if (group * 4 + part < F2_N) begin
-          f3[group] = f3[group] + F3_W'(f2_r[group*4+part]);
+      for (int group = 0; group < F3_N; group++) begin
+        f3[half][group] = '0;
+        for (int part = 0; part < 4; part++) begin
+          if (group * 4 + part < F2_N) begin
+            f3[half][group] = f3[half][group] + F3_W'(f2_r[half][group*4+part]);
+          end
         end
       end
-    end
-    fsum = '0;
-    for (int part = 0; part < F3_N; part++) begin
-      fsum = fsum + FSUM_W'(f3_r[part]);
+      fs[half] = '0;
+      for (int part = 0; part < F3_N; part++) begin
+        fs[half] = fs[half] + FS_W'(f3_r[half][part]);
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int row = 0; row < DIM; row++) begin
       for (int c = 0; c < TRIBS; c++) begin
-        fprod_r[row*TRIBS+c] <= FP_W'(tap_r[row][c]) * FP_W'(i_p[row*TRIBS+c]);
+        fprod_r[0][row*TRIBS+c] <= FP_W'(tap_r[row][c]) * FP_W'(p_low(p_r[row*TRIBS+c][P_LOW_W-1:0]));
+        fprod_r[1][row*TRIBS+c] <= FP_W'(tap_r[row][c]) * FP_W'(p_high(p_r[row*TRIBS+c][P_W-1:P_LOW_W]));
       end
     end
     f1_r   <= f1;
     f2_r   <= f2;
     f3_r   <= f3;
-    fsum_r <= fsum;
+    fs_r   <= fs;
+    fsum_r <= (FSUM_W'(fs_r[1]) <<< P_LOW_W) + FSUM_W'(fs_r[0]);
   end
 
   // residual
   logic signed [ER_W-1:0] er_r;
-  logic        [  D_W-1:0] et_scaled;
-  logic        [ET_W+EQ_THR_W-1:0] thr_et_r;
+  logic        [ D_W-1:0] et_scaled;
+  logic        [THR_PROD_W-1:0] thr_low_r;
+  logic        [THR_PROD_W-1:0] thr_high_r;
+  logic        [THR_PROD_W-1:0] thr_et_r;
 
-  assign et_scaled = D_W'(i_et) << TAP_FRAC;
+  assign et_scaled = D_W'(et_r) << TAP_FRAC;
 
   always_ff @(posedge i_clk) begin
-    er_r     <= ER_W'(signed'({1'b0, et_scaled})) - ER_W'(fsum_r);
-    thr_et_r <= (ET_W + EQ_THR_W)'(i_et) * (ET_W + EQ_THR_W)'(i_thr);
+    er_r       <= ER_W'(signed'({1'b0, et_scaled})) - ER_W'(fsum_r);
+    thr_low_r  <= THR_PROD_W'(et_r[ET_LOW_W-1:0]) * THR_PROD_W'(thr_r);
+    thr_high_r <= THR_PROD_W'(et_r[ET_W-1:ET_LOW_W]) * THR_PROD_W'(thr_r);
+    thr_et_r   <= (thr_high_r << ET_LOW_W) + thr_low_r;
   end
 
   // quality by restoring division, two quotient bits a cycle
@@ -289,8 +363,8 @@ module bcr_eq_taps
 
   always_ff @(posedge i_clk) begin
     if (div_load) begin
-      fit_r       <= (&i_gj.pivot_ok) && (i_et != '0) && (er_cmp < thr_cmp);
-      qual_max_r  <= (i_et == '0) || er_big;
+      fit_r       <= (&ok_r) && (et_r != '0) && (er_cmp < thr_cmp);
+      qual_max_r  <= (et_r == '0) || er_big;
       qual_zero_r <= !er_pos;
       rem_r       <= DIV_W'(er_r);
       quo_r       <= '0;
@@ -361,7 +435,8 @@ module bcr_eq_taps
   always_comb begin
     for (int row = 0; row < DIM; row++) begin
       for (int c = 0; c < TRIBS; c++) begin
-        acc_wide[row][c] = (acc_first ? '0 : (SUM_W + 1)'(acc_r[row][c])) + (SUM_W + 1)'(quad_r[row][c]);
+        acc_wide[row][c] = ((SUM_W + 1)'(acc_high_r[row][c]) <<< P_LOW_W) +
+            (SUM_W + 1)'(acc_low_r[row][c]);
         acc_fits[row][c] = (acc_wide[row][c][SUM_W] == acc_wide[row][c][SUM_W-1]);
       end
       shift_ok[row] = !i_gj.pivot_ok[row] || ((sw_value[row] >= 1) && (sw_value[row] < TP_W));
@@ -386,7 +461,7 @@ module bcr_eq_taps
   endproperty
 
   property p_s_headroom;
-    @(posedge i_clk) disable iff (!i_rst_n) acc_en |-> &acc_fits;
+    @(posedge i_clk) disable iff (!i_rst_n) busy_r && (int'(cnt_r) == T_S) |-> &acc_fits;
   endproperty
 
   property p_f_headroom;
