@@ -54,6 +54,10 @@ module bcr_pow4
   localparam logic signed [SQ1_W-1:0] SQ_HALF = SQ1_W'(1 << (SQ_SHIFT - 1));
   localparam logic signed [SQ2_W-1:0] Z_HALF = SQ2_W'(1 << (Z_SHIFT - 1));
 
+  // reach of the first squaring, |a^2 - b^2| <= 2^18 and 2ab >= -2 * 512 * 511
+  localparam int SQ_RE_MAX = 1 << (2 * (SYM_W - 1) - SQ_SHIFT);
+  localparam int SQ_IM_MIN = (SYM_MIN * SYM_MAX * 2 + (1 << (SQ_SHIFT - 1))) >>> SQ_SHIFT;
+
   typedef logic signed [SQ_W:0] sd_t;
 
   typedef struct packed {
@@ -111,7 +115,7 @@ module bcr_pow4
         r = (pol == 0) ? i_tap_data.x[lane] : i_tap_data.y[lane];
         a = SQ1_W'(r.i);
         b = SQ1_W'(r.q);
-        sq_i = sq_t'(saturate(longint'(SQ1_W'(a * a - b * b + SQ_HALF)) >>> SQ_SHIFT, SQ_W));
+        sq_i = sq_t'(SQ1_W'(a * a - b * b + SQ_HALF) >>> SQ_SHIFT);
         sq_q = sq_t'(saturate(longint'(SQ1_W'(((a * b) <<< 1) + SQ_HALF)) >>> SQ_SHIFT, SQ_W));
         sq_next[pol][lane].i = sq_i;
         sq_next[pol][lane].q = sq_q;
@@ -350,6 +354,26 @@ module bcr_pow4
     end
   end
 
+  // The real part of the first squaring cannot leave SQ_W bits, so it is not saturated, and
+  // the imaginary part saturates only upwards, at a = b = SYM_MIN.
+  logic sq_in_reach;
+
+  always_comb begin
+    sq_in_reach = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int pol = 0; pol < POLS; pol++) begin
+        sq_in_reach &= int'(sq_r[pol][lane].i) <= SQ_RE_MAX;
+        sq_in_reach &= int'(sq_r[pol][lane].i) >= -SQ_RE_MAX;
+        sq_in_reach &= int'(sq_r[pol][lane].q) >= SQ_IM_MIN;
+      end
+    end
+  end
+
+  initial begin
+    assert (SQ_RE_MAX < (1 << (SQ_W - 1)) && SQ_IM_MIN > -(1 << (SQ_W - 1)))
+    else $error("bcr_pow4: the first squaring needs its saturation back");
+  end
+
   always_ff @(posedge i_clk) begin
     shadow_beat_a_r <= shadow_beat;
     shadow_beat_b_r <= shadow_beat_a_r;
@@ -373,12 +397,18 @@ module bcr_pow4
     @(posedge i_clk) disable iff (!i_rst_n) sq_valid_r |-> sd_match;
   endproperty
 
+  property p_sq_reach;
+    @(posedge i_clk) disable iff (!i_rst_n) sq_valid_r |-> sq_in_reach;
+  endproperty
+
   a_c0_headroom :
   assert property (p_c0_headroom);
   a_c0_on_time :
   assert property (p_c0_on_time);
   a_sum_diff :
   assert property (p_sum_diff);
+  a_sq_reach :
+  assert property (p_sq_reach);
 `endif
 
   property p_beat_in_window;
