@@ -285,6 +285,11 @@ Here ``>>>`` is an arithmetic shift, ``sat(W, v)`` clamps v to the W-bit two's
 complement range, SQ_SHIFT = 8, SQ_W = 12, Z_SHIFT = 7 and Z_W = 12. Full-scale
 input saturates and never wraps.
 
+For 10-bit symbols the real part of u lies between -1024 and 1024 and its
+imaginary part between -2044 and 2048, so the first squaring saturates only for
+a = b = -512, whose imaginary part 2048 becomes 2047. Both components of the
+second squaring saturate in both directions.
+
 Lag sums
 ^^^^^^^^
 
@@ -337,6 +342,11 @@ increment per symbol in units of 2^-32 turn. The fourth power scales the
 frequency by four, so the capture range is ``|f| < baud/8`` (3.84 GHz at
 30.72 GBaud), where lag 1 wraps.
 
+The estimate grows with every wrapped difference ``wrap(phi(m) - pred)``, so it
+is largest when each of them is at the end of its range. Even then ``|est|``
+is at most 1,052,159,488 for M = 16 and 1,117,107,068 for M = 64, about half
+of 2^31, and the saturation is never reached.
+
 Quality and reliability
 ^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -377,7 +387,15 @@ A pass over a window shorter than N lasts ``max(ceil(W/LANES), 6)`` cycles for
 a window of W symbols. Job times are counted in cycles at the input port. A
 job that starts on arrival starts in the cycle of its burst's first beat. The
 passes of a job follow one another without a gap, and a waiting job can start
-in the cycle after the last pass of the job before it.
+in the cycle after the last pass of the job before it. Cycle k of a pass (k = 0
+for its first cycle) takes beat k of the window.
+
+A job frees its slot once its last pass has taken the window's last beat. The
+slot is free for a burst whose first beat comes 2 or more cycles after the
+cycle in which the last pass takes that beat, which is the last cycle of the
+pass unless the window has fewer than 6 beats. A job of one pass that starts
+on arrival frees its slot later, for a burst whose first beat comes 4 or more
+cycles after the last cycle of its pass.
 
 The deadline is always counted with the full N. A job that starts s cycles
 after its burst's first beat is estimated only when

@@ -147,6 +147,18 @@ cycle off in either direction changes the outcome of one burst of each sweep,
 which the record comparison reports. The m4 build has no such test, because
 none of its waiting jobs can reach the edge while it waits for the correlator.
 
+The top-level test ``extremes`` drives the saturating roundings. Its symbols
+take every combination of -512 and 511 on the four components of X and Y,
+every combination of -512, 0 and 511 with a zero in it, and pairs 22.5 degrees
+off an axis, where the imaginary part of the second squaring is largest. The
+first and the last lane take every combination in turn, and the other lanes
+take them at random. Six bursts (two in the l16 build) hold them in windows of
+N_MAX, which fall back to a zero step, so the NCO passes them unchanged to the
+carrier phase stage. Three bursts start with a clean window of N_MAX at
+15 dB, so that the combinations after it are derotated at every phase. Every
+output beat and record is compared with the model, as in every top-level
+test.
+
 Top-level stress tests
 ----------------------
 
@@ -159,11 +171,9 @@ again at both bounds. A scenario can name the timings that the specification
 fixes (``exact_timing``), and it can ask for N, M and the threshold to be
 captured exactly at the first beat (``exact_capture``). Every top-level
 scenario takes the admission of a burst to a free slot and the release of a
-slot by a short window or a dropped job as exact, as the interface
-specification gives their cycles. The release by an estimated job, which the
-specification leaves open, still moves with the other timings. The estimator
-testbench keeps every timing open, because its ingress stand-in admits and taps
-on its own timing.
+slot by a short window, a dropped job or an estimated job as exact, as the
+interface specification gives their cycles. The estimator testbench keeps every
+timing open, because its ingress stand-in admits and taps on its own timing.
 
 .. list-table::
    :header-rows: 1
@@ -196,6 +206,19 @@ on its own timing.
        EST_CFG writes complete 2 cycles before to 1 cycle after a first beat.
        Offsets of 0.995 to 1.005 times baud/8, both signs, are estimated with
        M of 1, 2, 3 and M_MAX at N of 256 and N_MAX.
+   * - ``slot_release``
+     - prod, l16
+     - Exact release of a slot by an estimated job. A burst arrives in the
+       cycle before the slot frees and, in a separate run, in that cycle,
+       while a waiting job or a short window holds the other slot, so that
+       it falls back busy in the first run and is estimated in the second.
+       The jobs are a job on arrival of N = 512 and M = 16, a job of N_MIN
+       and M = 16 whose passes are lengthened to 6 cycles, a one-pass job on
+       arrival of N_MIN and M = 2, a waiting job of N = 512 and M = 4 and a
+       waiting job of N_MIN and M = 1. The l16 build has no pass longer than
+       its window, so only the first and the fourth run there. The long job
+       ahead of each waiting job has its slot taken again in its own release
+       cycle.
    * - ``soak``
      - prod, l16
      - Phases of bursts at the highest rate with every legal N, M from 1 to
@@ -450,8 +473,9 @@ The packages (``bcr_pkg.sv``, ``bcr_sincos_pkg.sv``, ``bcr_solve_pkg.sv`` and
      - one arm of the ``hist_r`` shift
 
 The saturation of bcr_pow4, bcr_cpe_pow4 and bcr_nco_rot is the shared
-``saturate`` function of ``bcr_pkg``, which holds no point, so its unreached
-arms are not listed. Why each place is not reached has not been examined yet. Note that
+``saturate`` function of ``bcr_pkg``, which holds no point, so its arms appear
+in neither figure and are covered by cover points instead (Cover points). Why
+each place above is not reached has not been examined yet. Note that
 ``times_small`` is called only with the loop index as its factor, so its arms
 may have been folded away by Verilator rather than left unexercised.
 
@@ -466,6 +490,20 @@ has seen, with the capture rules of the interface specification (section
 Configuration during traffic). A burst whose setting the specification leaves
 open is left out of the setting bins. Each bin is sampled when its event is
 seen, so its count is the number of events.
+
+The arms of the saturating roundings are covered by cover properties in
+``dv/top/tb_sat_cover.sv``, which every top-level build binds to each instance
+of bcr_pow4, bcr_cpe_pow4 and bcr_nco_rot. Each one computes the rounded value
+from the operands of its call and is hit when the value lies outside the
+output range. Verilator names a point of a bound instance by its path with
+the differing parts replaced by ``*``, so the X and Y instances of
+bcr_cpe_pow4, and the four groups of bcr_nco_rot instances in the NCO and the
+carrier phase stage, share one point for each arm. bcr_pow4 has a point for
+each arm of X and of Y. The first squaring of a 10-bit symbol can neither
+leave the range of its real part nor fall below the range of its imaginary
+part (interface specification, Fourth power), so these arms have no cover
+point. bcr_pow4 and bcr_cpe_pow4 do not saturate the real part, and an
+assertion in each checks both bounds of the first squaring in every test.
 
 .. list-table::
    :header-rows: 1

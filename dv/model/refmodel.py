@@ -571,7 +571,15 @@ def schedule(p, bursts, timing):
         prev_start = start
         corr_free = start + duration
         ctx_free[ctx] = start + duration + timing["ctx_tail"]
-        slot_free[slot] = start + duration + timing["job_free"]
+        # the slot is free 2 cycles after the last pass takes the window's last beat, or 4
+        # cycles after the pass of a one-pass job on arrival
+        passes = -(-m // 2)
+        pass_len = duration // passes
+        if on_arrival and passes == 1:
+            release = start + pass_len + 3
+        else:
+            release = start + (passes - 1) * pass_len + -(-burst.window // p.lanes) + 1
+        slot_free[slot] = release + timing["job_free"]
         outcome.append(("est", True))
     return outcome
 

@@ -30,8 +30,8 @@ class Scenario:
         self.exact_deadline = False
         # schedule timings (keys of NOMINAL_TIMING) taken as exact, and settings captured
         # exactly at the first beat; the specification fixes admission and the release of a
-        # slot without a job
-        self.exact_timing = ("slot_slack", "short_free")
+        # slot, with or without a job
+        self.exact_timing = ("slot_slack", "short_free", "job_free")
         self.exact_capture = False
         self.latency = {}
         self.notes = []
