@@ -87,14 +87,15 @@ def edge_cases(rng, params):
     cases.append(Case(base.rlist, base.lam, [-v for v in base.plist], base.et, THR_MAX,
                       "negated target"))
 
-    # threshold edges: with THR = 2^16 - 2^m and E_t = F 2^(7-m), E_r 2^16 = THR E_t 2^9
+    # threshold edges: with THR = 2^16 - 2^m and E_t = F 2^(7-m), E_r 2^16 = THR E_t 2^9, and
+    # the quality 2^16 - 2^m ends the division with an exact digit of 3 or 2
     found = 0
     for _ in range(40):
         small = trained_case(rng, params, amp=int(rng.integers(1, 24)))
         f = f_value(small, k)
         if f <= 0:
             continue
-        for m in (7, 5, 3):
+        for m in (7, 6, 5, 4, 3):
             et = f << (7 - m)
             if et > ET_MAX:
                 continue
