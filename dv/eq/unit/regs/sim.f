@@ -1,0 +1,4 @@
+rtl/bcr_pkg.sv
+rtl/bcr_eq_pkg.sv
+-f rtl/bcr_eq_regs.f
+dv/eq/unit/regs/tb_regs.sv
