@@ -279,8 +279,8 @@ module bcr_eq_ingress
   eq_train_t train_r;
 
   assign hold_part  = hold_tlast_r && (hold_lanes_r != LANE_CNT_W'(LANES));
-  assign train_full = hold_valid_r && burst_admit_r && hold_train_end_r && !hold_part;
-  assign train_cut  = hold_valid_r && burst_admit_r && hold_train_r && hold_end && !train_full;
+  assign train_full = hold_valid_r && hold_train_end_r && !hold_part;
+  assign train_cut  = hold_valid_r && hold_train_r && hold_end && !train_full;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -373,7 +373,7 @@ module bcr_eq_ingress
       end else if (desc_gap_r != 3'(START_SPACING)) begin
         desc_gap_r <= desc_gap_r + 1'b1;
       end
-      if (o_desc_valid && o_desc.admitted) begin
+      if (o_desc_valid) begin
         train_owed_r <= 1'b1;
         train_seq_r  <= o_desc.seq;
       end else if (o_train_valid) begin
@@ -387,7 +387,7 @@ module bcr_eq_ingress
     @(posedge i_clk) disable iff (!i_rst_n) o_desc_valid |-> (desc_gap_r == 3'(START_SPACING));
   endproperty
 
-  // one train per admitted burst, and the burst owing it is the newest
+  // one train per accepted burst, and the burst owing it is the newest
   property p_train_owed;
     @(posedge i_clk) disable iff (!i_rst_n)
     o_train_valid |-> train_owed_r && (o_train.seq == train_seq_r);
@@ -395,7 +395,7 @@ module bcr_eq_ingress
 
   property p_train_before_next;
     @(posedge i_clk) disable iff (!i_rst_n)
-    (o_desc_valid && o_desc.admitted && train_owed_r) |-> o_train_valid;
+    (o_desc_valid && train_owed_r) |-> o_train_valid;
   endproperty
 
   property p_snap_free;

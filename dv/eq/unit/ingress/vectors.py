@@ -282,18 +282,20 @@ def model(p, stim, rng, read_rate):
             exp[c + 2]["desc"] = (number, burst.src, int(admitted), slot if admitted else 0, cfg,
                                   c - last_low[c] - 1)
             exp[c + 2]["evb"] = 1
+        # every accepted burst reports its training, so a short one that was not admitted is short
+        if length >= cfg["t"]:
+            event = c + tb + 2
+            train = (number, slot if admitted else 0, 0, int(length < cfg["t"] + p.half))
+        else:
+            event = burst.beat_cycles[-1] + 3
+            train = (number, slot if admitted else 0, 1, 1)
+        if ok(c, event - 1) and event < n:
+            exp[event]["train"] = train
         if admitted:
             if c + 1 < n and ok(c, c):
                 snap_writes[slot].append((c + 1, bank_at[c + 1][cfg["bank"]]))
             if length >= cfg["t"]:
-                event = c + tb + 2
-                train = (number, slot, 0, int(length < cfg["t"] + p.half))
                 sweeps.append((c + tb + 3, slot, tb))
-            else:
-                event = burst.beat_cycles[-1] + 3
-                train = (number, slot, 1, 1)
-            if ok(c, event - 1) and event < n:
-                exp[event]["train"] = train
             for beat, port in enumerate(burst.beat_cycles[:tb]):
                 if ok(c, port + 1):
                     store_writes.setdefault((slot, beat), []).append((port + 2, port))
