@@ -210,13 +210,16 @@ module bcr_eq_cov
   end
 
   // target of each P read
+  logic   nco_valid;
   tribs_t target;
+
+  assign nco_valid = rd_en && rd_kind == SWEEP_P;
 
   bcr_eq_cov_target u_target (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(rd_en && rd_kind == SWEEP_P),
-      .i_first(rd_beat == '0),
+      .i_valid(nco_valid),
+      .i_first(nco_valid && rd_beat == '0),
       .i_step (step),
       .i_amp  (amp_r),
       .i_ref  (i_rd_ref),

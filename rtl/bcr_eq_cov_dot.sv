@@ -180,6 +180,9 @@ module bcr_eq_cov_dot
 
   assign o_add = b_add_r;
 
+  logic unused_ok;
+  assign unused_ok = &{1'b0, acc_held};
+
   // checks
 `ifndef SYNTHESIS
   localparam int SHADOW_W = W + 8;
@@ -223,8 +226,5 @@ module bcr_eq_cov_dot
   a_first_adds :
   assert property (p_first_adds);
 `endif
-
-  logic unused_ok;
-  assign unused_ok = &{1'b0, acc_held};
 
 endmodule

@@ -59,7 +59,7 @@ module bcr_eq_cov_target
   end
 
   // (A (+-c) + A (+-s) + 2^10) >>> 11, with each negation as an inversion plus A
-  function automatic sym_t rotate(input logic [AMP_W-1:0] amp, input logic [LUT_W-1:0] c,
+  function automatic sum_t rotate(input logic [AMP_W-1:0] amp, input logic [LUT_W-1:0] c,
                                   input logic neg_c, input logic [LUT_W-1:0] s, input logic neg_s);
     sum_t amp_wide;
     sum_t c_wide;
@@ -70,24 +70,62 @@ module bcr_eq_cov_target
     s_wide = sum_t'(signed'(s ^ {LUT_W{neg_s}}));
     sum = amp_wide * c_wide + amp_wide * s_wide + (neg_c ? amp_wide : '0)
         + (neg_s ? amp_wide : '0) + sum_t'(1 << (T_SHIFT - 1));
-    return sym_t'(sum >>> T_SHIFT);
+    return sum >>> T_SHIFT;
   endfunction
 
   // target, bits of the reference set for -1
-  always_ff @(posedge i_clk) begin
+  sum_t [TRIBS-1:0][LANES-1:0] t_wide;
+
+  always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int pol = 0; pol < 2; pol++) begin
         logic neg_i;
         logic neg_q;
         neg_i = ref_r[lane][2*pol];
         neg_q = ref_r[lane][2*pol+1];
-        o_t[2*pol][lane] <= rotate(i_amp, lut_cos[lane], neg_i, lut_sin[lane], !neg_q);
-        o_t[2*pol+1][lane] <= rotate(i_amp, lut_cos[lane], neg_q, lut_sin[lane], neg_i);
+        t_wide[2*pol][lane] = rotate(i_amp, lut_cos[lane], neg_i, lut_sin[lane], !neg_q);
+        t_wide[2*pol+1][lane] = rotate(i_amp, lut_cos[lane], neg_q, lut_sin[lane], neg_i);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int trib = 0; trib < TRIBS; trib++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        o_t[trib][lane] <= sym_t'(t_wide[trib][lane]);
       end
     end
   end
 
   logic unused_ok;
-  assign unused_ok = &{1'b0, phase_valid, phase_first};
+  assign unused_ok = &{1'b0, phase_first};
+
+  // checks
+  logic fits;
+
+  always_comb begin
+    fits = 1'b1;
+    for (int trib = 0; trib < TRIBS; trib++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (t_wide[trib][lane] != sum_t'(sym_t'(t_wide[trib][lane]))) begin
+          fits = 1'b0;
+        end
+      end
+    end
+  end
+
+  // a target is a multiplier operand of SYM_W bits
+  property p_target_fits;
+    @(posedge i_clk) disable iff (!i_rst_n) phase_valid |=> fits;
+  endproperty
+
+  property p_first_valid;
+    @(posedge i_clk) disable iff (!i_rst_n) i_first |-> i_valid;
+  endproperty
+
+  a_target_fits :
+  assert property (p_target_fits);
+  a_first_valid :
+  assert property (p_first_valid);
 
 endmodule
