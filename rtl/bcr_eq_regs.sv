@@ -41,6 +41,15 @@ module bcr_eq_regs
   localparam int TRAIN_IDX_W = $clog2(TRAIN_WORDS);
   localparam int WIN_IDX_W = $clog2(TAP_WORDS);
 
+  // bits in use, a write that sets any other is illegal
+  localparam logic [31:0] TRAIN_MASK = 32'h001f_ffff;
+  localparam logic [31:0] AMP_MASK = 32'h0000_00ff;
+  localparam logic [31:0] LAMBDA_MASK = 32'h000f_ffff;
+  localparam logic [31:0] THR_MASK = 32'h0000_ffff;
+  localparam logic [31:0] BANK_MASK = 32'h0000_0001;
+  localparam logic [31:0] STATUS_MASK = 32'h0000_007f;
+  localparam logic [31:0] TBL_CMD_MASK = 32'h0000_03ff;
+
   // word addresses
   localparam logic [WORD_ADDR_W-1:0] A_ID = 10'h000;
   localparam logic [WORD_ADDR_W-1:0] A_PARAMS = 10'h001;
@@ -130,7 +139,9 @@ module bcr_eq_regs
     mapped   = 1'b1;
     writable = 1'b1;
     value_ok = 1'b1;
-    if (is_counter) begin
+    if (i_paddr[1:0] != 2'd0) begin
+      mapped = 1'b0;
+    end else if (is_counter) begin
       writable = 1'b0;
     end else if (!is_win && !is_train) begin
       case (word_addr)
@@ -138,19 +149,30 @@ module bcr_eq_regs
           writable = 1'b0;
         end
         A_TRAIN: begin
-          value_ok = (wr_t_field[5:0] == '0)
+          value_ok = ((i_pwdata & ~TRAIN_MASK) == '0)
+                && (wr_t_field[5:0] == '0)
                 && (int'(wr_t_field) >= T_MIN)
                 && (int'(wr_t_field) <= T_MAX)
                 && (int'(wr_m_field) >= 1)
                 && (int'(wr_m_field) <= EQ_M_MAX);
         end
         A_AMP: begin
-          value_ok = i_pwdata[7:0] != '0;
+          value_ok = ((i_pwdata & ~AMP_MASK) == '0) && (i_pwdata[7:0] != '0);
         end
         A_TBL_CMD: begin
-          value_ok = i_pwdata[9:8] != 2'd0;
+          value_ok = ((i_pwdata & ~TBL_CMD_MASK) == '0) && (i_pwdata[9:8] != 2'd0);
         end
-        A_LAMBDA, A_THR, A_BANK, A_STATUS, A_IRQ_EN: begin
+        A_LAMBDA: begin
+          value_ok = (i_pwdata & ~LAMBDA_MASK) == '0;
+        end
+        A_THR: begin
+          value_ok = (i_pwdata & ~THR_MASK) == '0;
+        end
+        A_BANK: begin
+          value_ok = (i_pwdata & ~BANK_MASK) == '0;
+        end
+        A_STATUS, A_IRQ_EN: begin
+          value_ok = (i_pwdata & ~STATUS_MASK) == '0;
         end
         default: begin
           mapped = 1'b0;
@@ -213,6 +235,9 @@ module bcr_eq_regs
         A_TBL_STATUS: o_prdata = {31'd0, tbl_status_r};
         default: o_prdata = '0;
       endcase
+    end
+    if (!mapped) begin
+      o_prdata = '0;
     end
   end
 
@@ -372,7 +397,7 @@ module bcr_eq_regs
   assign o_bank1 = train_r[1];
 
   logic unused_ok;
-  assign unused_ok = &{1'b0, i_pprot, i_paddr[1:0]};
+  assign unused_ok = &{1'b0, i_pprot};
 
   // checks
   property p_pready_in_reset;

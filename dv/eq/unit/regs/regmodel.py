@@ -23,6 +23,10 @@ COUNTER_NAMES = ("BURSTS", "SOLVED", "FB_QUALITY", "FB_SHORT", "FB_BUSY", "FB_ID
 TAP_WIN = 0x400
 TRAIN_MEM = 0x800
 
+# bits in use of each writable register, a write that sets any other is illegal
+RESERVED_FREE = {"TRAIN": 0x1FFFFF, "AMP": 0xFF, "LAMBDA": 0xFFFFF, "THR": 0xFFFF, "BANK": 0x1,
+                 "STATUS": 0x7F, "IRQ_EN": 0x7F, "TBL_CMD": 0x3FF}
+
 # events in the order of eq_events_t, lowest bit first
 EVENTS = ("burst_in", "framing_err", "truncated", "solved", "fb_quality", "fb_short", "fb_busy",
           "fb_identity", "seq_err")
@@ -85,6 +89,8 @@ class RegModel:
         return value
 
     def decode(self, addr):
+        if addr & 3:
+            return None
         if COUNTER_BASE <= addr < COUNTER_BASE + 4 * len(COUNTER_NAMES):
             return ("counter", (addr - COUNTER_BASE) // 4)
         if TAP_WIN <= addr < TAP_WIN + 4 * self.p.tap_words:
@@ -134,6 +140,8 @@ class RegModel:
             return 1
         kind, index = where
         if kind in ("ID", "PARAMS", "TBL_STATUS", "counter"):
+            return 1
+        if data & ~RESERVED_FREE.get(kind, MASK32):
             return 1
         if kind == "TRAIN":
             t, m = data & 0xFFFF, (data >> 16) & 0x1F

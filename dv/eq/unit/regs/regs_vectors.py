@@ -66,7 +66,7 @@ class Sequence:
                           f"{new_bank:x}")
 
     def command(self, data, delay, rsp_valid=0, rsp_set=0):
-        if (data >> 8) & 3 == 0:
+        if (data >> 8) & 3 == 0 or data & ~0x3FF:
             err = self.model.write(rm.TBL_CMD, data)
             self.lines.append(f"T {data:x} {err} 0 0 0 0")
             return
@@ -157,10 +157,19 @@ def test_config(seq):
     for amp in (1, 255, rng.randint(2, 254), 0, 0x100):
         seq.write_read(rm.AMP, amp)
     for _ in range(4):
-        seq.write_read(rm.LAMBDA, seq.rand32())
-        seq.write_read(rm.THR, seq.rand32())
-        seq.write_read(rm.BANK, seq.rand32())
-        seq.write_read(rm.IRQ_EN, seq.rand32())
+        seq.write_read(rm.LAMBDA, rng.getrandbits(20))
+        seq.write_read(rm.THR, rng.getrandbits(16))
+        seq.write_read(rm.BANK, rng.getrandbits(1))
+        seq.write_read(rm.IRQ_EN, rng.getrandbits(7))
+        seq.check()
+    # reserved bits
+    for addr, used in rm.RESERVED_FREE.items():
+        offset = getattr(rm, addr)
+        for bit in [b for b in range(32) if not used >> b & 1][::5] + [31]:
+            if offset == rm.TBL_CMD:
+                seq.command(0x100 | (1 << bit), 0)
+            else:
+                seq.write_read(offset, (rng.getrandbits(32) & used) | (1 << bit))
         seq.check()
     for value in (0, 0xFFFFF, 0x8000):
         seq.write_read(rm.LAMBDA, value)
@@ -175,6 +184,13 @@ def test_errors(seq):
     for addr in unmapped(p):
         seq.read(addr)
         seq.write(addr, seq.rand32())
+    # unaligned addresses of mapped words
+    for addr in (rm.ID, rm.TRAIN, rm.AMP, rm.STATUS, rm.IRQ_EN, rm.TBL_CMD, rm.COUNTER_BASE,
+                 rm.TAP_WIN, rm.TRAIN_MEM, rm.TRAIN_MEM + 0x200):
+        for low in (1, 2, 3):
+            seq.read(addr + low)
+            seq.write(addr + low, 0x40 | (1 << 16))
+        seq.read(addr)
     for addr in (rm.ID, rm.PARAMS, rm.TBL_STATUS):
         seq.write_read(addr, seq.rand32())
     for index in range(len(rm.COUNTER_NAMES)):
