@@ -12,6 +12,7 @@ module tb_eq_port_checks
     input logic [  EQ_REC_W-1:0] o_rec,
     input logic                  i_psel,
     input logic                  i_penable,
+    input logic                  i_pwrite,
     input logic                  o_pready,
     input logic [          31:0] o_prdata,
     input logic                  o_pslverr,
@@ -98,9 +99,13 @@ module tb_eq_port_checks
   assert property (!$isunknown({o_m_tdata, o_m_tuser, o_m_tlast, o_rec}))
   else fail("output data, sideband or record unknown");
 
+  a_known_ready :
+  assert property (access |-> !$isunknown(o_pready))
+  else fail("o_pready unknown in an access phase");
+
   a_known_response :
-  assert property (access |-> !$isunknown(o_pready) && (!o_pready || !$isunknown({o_prdata, o_pslverr})))
-  else fail("o_pready, o_prdata or o_pslverr unknown in an access phase");
+  assert property (access && o_pready |-> !$isunknown(o_pslverr) && (i_pwrite || !$isunknown(o_prdata)))
+  else fail("o_pslverr, or o_prdata of a read, unknown at the end of an access");
 
   // idle cycles
   a_idle_zero :

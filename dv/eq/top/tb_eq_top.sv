@@ -76,6 +76,7 @@ module tb;
       .o_rec      (rec),
       .i_psel     (psel),
       .i_penable  (penable),
+      .i_pwrite   (pwrite),
       .o_pready   (pready),
       .o_prdata   (prdata),
       .o_pslverr  (pslverr),
