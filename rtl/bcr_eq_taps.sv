@@ -15,9 +15,12 @@ module bcr_eq_taps
     output logic [QUAL_EQ_W-1:0] o_quality
 );
 
-  // S sums four columns of X a cycle, so DIM / 4 = NTAPS chunks
-  localparam int LANES_S = TRIBS;
-  localparam int CHUNKS = DIM / LANES_S;
+  // S takes four columns of X a cycle, or eight past eight chunks so that the job stays
+  // inside W_LAT; columns past DIM are zero
+  localparam int CHUNKS_MAX = 8;
+  localparam int LANE_GROUPS = ceil_div(NTAPS, CHUNKS_MAX);
+  localparam int LANES_S = TRIBS * LANE_GROUPS;
+  localparam int CHUNKS = ceil_div(DIM, LANES_S);
   localparam int SUM_W = bcr_eq_pkg::S_W;
 
   // P is taken in halves, so that every multiply is at most GJ_W x GJ_W
@@ -58,7 +61,7 @@ module bcr_eq_taps
   localparam logic [QUAL_EQ_W-1:0] QUAL_MAX = '1;
 
   // schedule, in cycles after i_valid
-  localparam int T_SEL = 1;
+  localparam int T_SEL = 0;
   localparam int T_ACC = T_SEL + 3;
   localparam int T_S = T_ACC + CHUNKS;
   localparam int T_SQ = T_S + 1;
@@ -132,17 +135,26 @@ module bcr_eq_taps
   gj_m_t  op_x_r[DIM][LANES_S];
   p_val_t op_p_r[LANES_S][TRIBS];
 
-  assign chunk = int'(cnt_r) - T_SEL;
+  // the first chunk is taken in the cycle of i_valid, straight from the held inputs
+  assign chunk = i_valid ? 0 : int'(cnt_r) - T_SEL;
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES_S; lane++) begin
       for (int k = 0; k < CHUNKS; k++) begin
         if (chunk == k) begin
           for (int row = 0; row < DIM; row++) begin
-            op_x_r[row][lane] <= i_gj.x[row][k*LANES_S+lane];
+            if (k * LANES_S + lane < DIM) begin
+              op_x_r[row][lane] <= i_gj.x[row][k*LANES_S+lane];
+            end else begin
+              op_x_r[row][lane] <= '0;
+            end
           end
           for (int c = 0; c < TRIBS; c++) begin
-            op_p_r[lane][c] <= p_r[(k*LANES_S+lane)*TRIBS+c];
+            if (k * LANES_S + lane < DIM) begin
+              op_p_r[lane][c] <= i_p[(k*LANES_S+lane)*TRIBS+c];
+            end else begin
+              op_p_r[lane][c] <= '0;
+            end
           end
         end
       end
@@ -152,13 +164,28 @@ module bcr_eq_taps
   // S = X P, four products a row and column each cycle, by halves of P
   xp_t                     low_r[DIM][TRIBS][LANES_S];
   xp_t                     high_r[DIM][TRIBS][LANES_S];
-  logic signed [XP4_W-1:0] low4_r[DIM][TRIBS];
-  logic signed [XP4_W-1:0] high4_r[DIM][TRIBS];
+  logic signed [XP4_W-1:0] low4_r[DIM][TRIBS][LANE_GROUPS];
+  logic signed [XP4_W-1:0] high4_r[DIM][TRIBS][LANE_GROUPS];
+  xpacc_t                  low_sum[DIM][TRIBS];
+  xpacc_t                  high_sum[DIM][TRIBS];
   xpacc_t                  acc_low_r[DIM][TRIBS];
   xpacc_t                  acc_high_r[DIM][TRIBS];
   s_t                      s_r[DIM][TRIBS];
   logic                    acc_first;
   logic                    acc_en;
+
+  always_comb begin
+    for (int row = 0; row < DIM; row++) begin
+      for (int c = 0; c < TRIBS; c++) begin
+        low_sum[row][c]  = '0;
+        high_sum[row][c] = '0;
+        for (int group = 0; group < LANE_GROUPS; group++) begin
+          low_sum[row][c]  = low_sum[row][c] + xpacc_t'(low4_r[row][c][group]);
+          high_sum[row][c] = high_sum[row][c] + xpacc_t'(high4_r[row][c][group]);
+        end
+      end
+    end
+  end
 
   assign acc_first = busy_r && (int'(cnt_r) == T_ACC);
   assign acc_en = busy_r && (int'(cnt_r) >= T_ACC) && (int'(cnt_r) < T_ACC + CHUNKS);
@@ -170,16 +197,20 @@ module bcr_eq_taps
           low_r[row][c][lane]  <= xp_t'(op_x_r[row][lane]) * xp_t'(p_low(op_p_r[lane][c][P_LOW_W-1:0]));
           high_r[row][c][lane] <= xp_t'(op_x_r[row][lane]) * xp_t'(p_high(op_p_r[lane][c][P_W-1:P_LOW_W]));
         end
-        low4_r[row][c] <= XP4_W'(low_r[row][c][0]) + XP4_W'(low_r[row][c][1]) +
-            XP4_W'(low_r[row][c][2]) + XP4_W'(low_r[row][c][3]);
-        high4_r[row][c] <= XP4_W'(high_r[row][c][0]) + XP4_W'(high_r[row][c][1]) +
-            XP4_W'(high_r[row][c][2]) + XP4_W'(high_r[row][c][3]);
+        for (int group = 0; group < LANE_GROUPS; group++) begin
+          low4_r[row][c][group] <= XP4_W'(low_r[row][c][4*group]) +
+              XP4_W'(low_r[row][c][4*group+1]) + XP4_W'(low_r[row][c][4*group+2]) +
+              XP4_W'(low_r[row][c][4*group+3]);
+          high4_r[row][c][group] <= XP4_W'(high_r[row][c][4*group]) +
+              XP4_W'(high_r[row][c][4*group+1]) + XP4_W'(high_r[row][c][4*group+2]) +
+              XP4_W'(high_r[row][c][4*group+3]);
+        end
         if (acc_first) begin
-          acc_low_r[row][c]  <= xpacc_t'(low4_r[row][c]);
-          acc_high_r[row][c] <= xpacc_t'(high4_r[row][c]);
+          acc_low_r[row][c]  <= low_sum[row][c];
+          acc_high_r[row][c] <= high_sum[row][c];
         end else if (acc_en) begin
-          acc_low_r[row][c]  <= acc_low_r[row][c] + xpacc_t'(low4_r[row][c]);
-          acc_high_r[row][c] <= acc_high_r[row][c] + xpacc_t'(high4_r[row][c]);
+          acc_low_r[row][c]  <= acc_low_r[row][c] + low_sum[row][c];
+          acc_high_r[row][c] <= acc_high_r[row][c] + high_sum[row][c];
         end
         s_r[row][c] <= (s_t'(acc_high_r[row][c]) <<< P_LOW_W) + s_t'(acc_low_r[row][c]);
       end

@@ -106,8 +106,9 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--cases", type=int, default=12)
     parser.add_argument("--ntaps", type=int, default=7)
+    parser.add_argument("--t-max", type=int, default=512)
     args = parser.parse_args()
-    params = EqParams(ntaps=args.ntaps)
+    params = EqParams(ntaps=args.ntaps, t_max=args.t_max)
     rng = np.random.default_rng(args.seed)
 
     cases = []

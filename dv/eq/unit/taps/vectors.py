@@ -21,8 +21,9 @@ from eqparams import EqParams  # noqa: E402
 MASK64 = (1 << 64) - 1
 LAMBDA_MAX = (1 << 20) - 1
 THR_MAX = (1 << 16) - 1
-ET_MAX = (1 << 31) - 1
-P_MAX = (1 << 29) - 1
+# full ranges of E_t and P in the build, set from its parameters
+ET_MAX = 0
+P_MAX = 0
 SYM_MAX = 511
 SYM_MIN = -512
 
@@ -160,8 +161,12 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--cases", type=int, default=20)
     parser.add_argument("--ntaps", type=int, default=7)
+    parser.add_argument("--t-max", type=int, default=512)
     args = parser.parse_args()
-    params = EqParams(ntaps=args.ntaps)
+    params = EqParams(ntaps=args.ntaps, t_max=args.t_max)
+    global ET_MAX, P_MAX
+    ET_MAX = (1 << params.et_w) - 1
+    P_MAX = (1 << (params.p_w - 1)) - 1
     k = args.ntaps
     rng = np.random.default_rng(args.seed)
 
