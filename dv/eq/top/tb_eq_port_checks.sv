@@ -82,9 +82,17 @@ module tb_eq_port_checks
   default disable iff (!i_rst_n);
 
   // reset
-  a_reset_quiet :
-  assert property (disable iff (1'b0) clocked && !i_rst_n |-> !o_m_tvalid && !o_rec_valid && !o_irq)
-  else fail("o_m_tvalid, o_rec_valid or o_irq high in reset");
+  a_reset_tvalid :
+  assert property (disable iff (1'b0) clocked && !i_rst_n |-> !o_m_tvalid)
+  else fail("o_m_tvalid high in reset");
+
+  a_reset_rec_valid :
+  assert property (disable iff (1'b0) clocked && !i_rst_n |-> !o_rec_valid)
+  else fail("o_rec_valid high in reset");
+
+  a_reset_irq :
+  assert property (disable iff (1'b0) clocked && !i_rst_n |-> !o_irq)
+  else fail("o_irq high in reset");
 
   a_reset_pready :
   assert property (disable iff (1'b0) clocked && !i_rst_n |-> !o_pready)
