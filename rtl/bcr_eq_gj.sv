@@ -167,12 +167,18 @@ module bcr_eq_gj
     end
   end
 
+  // The pivot and the pivot-column entry of each row drive every lane, so each is kept in
+  // COPIES registers beside the store, loaded with the same value, to cut the fan-out.
+  localparam int COPIES = 4;
+
   // working matrix, stored in place and turned by one row and one column at every pivot so that
   // the pivot is always at (0, 0); after DIM pivots the order is the original one again
   gj_x_t mat_r;
   gj_m_t [DIM-1:0] aside_r;
   gj_m_t [DIM:0] row_out[DIM];
   gj_m_t [DIM:0] pivot_row;
+  gj_m_t [COPIES-1:0] pivot_copy_r;
+  gj_m_t [COPIES-1:0] col_copy_r[DIM];
   logic mul_en;
   logic sub_en;
   logic write_en;
@@ -183,12 +189,15 @@ module bcr_eq_gj
   assign pivot_row = {aside_r[0], mat_r[0]};
 
   for (genvar row = 1; row < DIM; row++) begin : g_row
-    bcr_eq_gj_row u_row (
+    bcr_eq_gj_row #(
+        .COPIES(COPIES)
+    ) u_row (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_mul_en   (mul_en),
         .i_sub_en   (sub_en),
-        .i_pivot    (mat_r[0][0]),
+        .i_pivot    (pivot_copy_r[(row-1)*COPIES/(DIM-1)]),
+        .i_col      (col_copy_r[row]),
         .i_pivot_row(pivot_row),
         .i_row      ({aside_r[row], mat_r[row]}),
         .o_row      (row_out[row])
@@ -205,7 +214,9 @@ module bcr_eq_gj
           mat_r[row][col] <= a0_scaled[a0_index(row, col)];
         end
         aside_r[row] <= gj_m_t'(1 << ONE_SHIFT);
+        col_copy_r[row] <= {COPIES{a0_scaled[a0_index(row, 0)]}};
       end
+      pivot_copy_r <= {COPIES{a0_scaled[a0_index(0, 0)]}};
     end else if (write_en) begin
       for (int row = 1; row < DIM; row++) begin
         for (int col = 1; col < DIM; col++) begin
@@ -213,7 +224,10 @@ module bcr_eq_gj
         end
         mat_r[row-1][DIM-1] <= row_out[row][0];
         aside_r[row-1]      <= row_out[row][DIM];
+        col_copy_r[row-1]   <= {COPIES{row_out[row][1]}};
       end
+      col_copy_r[DIM-1] <= {COPIES{mat_r[0][1]}};
+      pivot_copy_r      <= {COPIES{row_out[1][1]}};
       for (int col = 1; col < DIM; col++) begin
         mat_r[DIM-1][col-1] <= mat_r[0][col];
       end

@@ -1,12 +1,15 @@
 module bcr_eq_gj_row
   import bcr_pkg::*;
   import bcr_eq_pkg::*;
-(
+#(
+    parameter int COPIES = 4
+) (
     input  logic                   i_clk,
     input  logic                   i_rst_n,
     input  logic                   i_mul_en,
     input  logic                   i_sub_en,
     input  gj_m_t                  i_pivot,
+    input  gj_m_t     [COPIES-1:0] i_col,
     input  gj_m_t     [DIM:0]      i_pivot_row,
     input  gj_m_t     [DIM:0]      i_row,
     output gj_m_t     [DIM:0]      o_row
@@ -45,6 +48,11 @@ module bcr_eq_gj_row
     return part_t'(high) * part_t'(value);
   endfunction
 
+  // lanes served by each copy of the row's pivot-column entry
+  function automatic int copy_of(input int lane);
+    return lane * COPIES / (DIM + 1);
+  endfunction
+
   // products
   part_t a_low_r[DIM+1];
   part_t a_high_r[DIM+1];
@@ -71,8 +79,8 @@ module bcr_eq_gj_row
       for (int l = 0; l <= DIM; l++) begin
         a_low_r[l]  <= low_part(i_pivot[LOW_W-1:0], a_operand[l]);
         a_high_r[l] <= high_part(i_pivot[GJ_W-1:LOW_W], a_operand[l]);
-        b_low_r[l]  <= low_part(i_row[0][LOW_W-1:0], b_operand[l]);
-        b_high_r[l] <= high_part(i_row[0][GJ_W-1:LOW_W], b_operand[l]);
+        b_low_r[l]  <= low_part(i_col[copy_of(l)][LOW_W-1:0], b_operand[l]);
+        b_high_r[l] <= high_part(i_col[copy_of(l)][GJ_W-1:LOW_W], b_operand[l]);
       end
     end
   end
@@ -139,6 +147,10 @@ module bcr_eq_gj_row
     end
   end
 
+  property p_col_copies;
+    @(posedge i_clk) disable iff (!i_rst_n) i_mul_en |-> i_col == {COPIES{i_row[0]}};
+  endproperty
+
   property p_product_headroom;
     @(posedge i_clk) disable iff (!i_rst_n) i_sub_en |-> &diff_fits;
   endproperty
@@ -147,6 +159,8 @@ module bcr_eq_gj_row
     @(posedge i_clk) disable iff (!i_rst_n) i_sub_en |=> &norm_fits && (int'(row_nb) < GJ_PROD_W);
   endproperty
 
+  a_col_copies :
+  assert property (p_col_copies);
   a_product_headroom :
   assert property (p_product_headroom);
   a_shift_range :
