@@ -10,24 +10,24 @@ module bcr_eq_cov
     input eq_job_t i_job,
 
     // store reads
-    output logic                  o_rd_en,
-    output logic [ EQ_SLOT_W-1:0] o_rd_slot,
-    output logic [BEAT_IDX_W-1:0] o_rd_beat,
-    output rd_tag_t               o_rd_tag,
-    input  logic                  i_rd_valid,
-    input  beat_t                 i_rd_data,
-    input  ref_beat_t             i_rd_ref,
-    input  rd_tag_t               i_rd_tag,
+    output logic                       o_rd_en,
+    output logic      [ EQ_SLOT_W-1:0] o_rd_slot,
+    output logic      [BEAT_IDX_W-1:0] o_rd_beat,
+    output rd_tag_t                    o_rd_tag,
+    input  logic                       i_rd_valid,
+    input  beat_t                      i_rd_data,
+    input  ref_beat_t                  i_rd_ref,
+    input  rd_tag_t                    i_rd_tag,
 
     // frequency step
     input logic             i_w_valid,
     input logic [EST_W-1:0] i_w,
 
     // correlations
-    output logic                o_r_valid,
-    output r_set_t              o_r,
-    output logic                o_p_valid,
-    output p_set_t              o_p,
+    output logic              o_r_valid,
+    output r_set_t            o_r,
+    output logic              o_p_valid,
+    output p_set_t            o_p,
     output logic   [ET_W-1:0] o_et
 );
 
@@ -79,7 +79,7 @@ module bcr_eq_cov
       for (int n = 0; n < NTAPS; n++) begin
         for (int c = 0; c < TRIBS; c++) begin
           if (p_index(a, n, c) == index) begin
-            select.plain[TRIBS] = 1'b1;
+            select.plain[TRIBS]  = 1'b1;
             select.shifted[a][n] = 1'b1;
           end
         end
@@ -100,27 +100,27 @@ module bcr_eq_cov
   endfunction
 
   // job settings
-  state_e                  state_r;
-  logic                    busy_r;
-  logic [   EQ_SLOT_W-1:0] slot_r;
-  logic [  BEAT_IDX_W-1:0] beat_last_r;
-  logic [     SWEEP_W-1:0] rf_last_r;
-  logic [       AMP_W-1:0] amp_r;
-  logic [       EST_W-1:0] w_r;
-  logic                    w_seen_r;
-  logic [  BEAT_IDX_W-1:0] beat_r;
-  logic [     SWEEP_W-1:0] sweep_r;
+  state_e                       state_r;
+  logic                         busy_r;
+  logic        [ EQ_SLOT_W-1:0] slot_r;
+  logic        [BEAT_IDX_W-1:0] beat_last_r;
+  logic        [   SWEEP_W-1:0] rf_last_r;
+  logic        [     AMP_W-1:0] amp_r;
+  logic        [     EST_W-1:0] w_r;
+  logic                         w_seen_r;
+  logic        [BEAT_IDX_W-1:0] beat_r;
+  logic        [   SWEEP_W-1:0] sweep_r;
 
-  logic [         T_W-1:0] job_tb;
-  logic [     EQ_M_W-1:0] job_passes;
-  logic [  BEAT_IDX_W-1:0] beat_last;
-  logic [     SWEEP_W-1:0] sweep_last;
-  logic                    rd_en;
-  sweep_kind_e             rd_kind;
-  logic [     SWEEP_W-1:0] rd_sweep;
-  logic [  BEAT_IDX_W-1:0] rd_beat;
-  logic                    rd_last;
-  logic [       EST_W-1:0] step;
+  logic        [       T_W-1:0] job_tb;
+  logic        [    EQ_M_W-1:0] job_passes;
+  logic        [BEAT_IDX_W-1:0] beat_last;
+  logic        [   SWEEP_W-1:0] sweep_last;
+  logic                         rd_en;
+  sweep_kind_e                  rd_kind;
+  logic        [   SWEEP_W-1:0] rd_sweep;
+  logic        [BEAT_IDX_W-1:0] rd_beat;
+  logic                         rd_last;
+  logic        [     EST_W-1:0] step;
 
   assign job_tb     = i_job.cfg.t >> LANE_SHIFT;
   assign job_passes = (i_job.cfg.m + 1'b1) >> 1;
@@ -153,15 +153,15 @@ module bcr_eq_cov
     rd_last = rd_beat == beat_last;
   end
 
-  assign step          = i_w_valid ? i_w : w_r;
+  assign step           = i_w_valid ? i_w : w_r;
 
-  assign o_rd_en       = rd_en;
-  assign o_rd_slot     = i_job_valid ? i_job.slot : slot_r;
-  assign o_rd_beat     = rd_beat;
-  assign o_rd_tag.kind = rd_kind;
+  assign o_rd_en        = rd_en;
+  assign o_rd_slot      = i_job_valid ? i_job.slot : slot_r;
+  assign o_rd_beat      = rd_beat;
+  assign o_rd_tag.kind  = rd_kind;
   assign o_rd_tag.sweep = rd_sweep;
-  assign o_rd_tag.beat = rd_beat;
-  assign o_rd_tag.last = rd_last;
+  assign o_rd_tag.beat  = rd_beat;
+  assign o_rd_tag.last  = rd_last;
   assign o_rd_tag.first = rd_beat == '0;
 
   always_ff @(posedge i_clk) begin
@@ -226,7 +226,7 @@ module bcr_eq_cov
       .o_t    (target)
   );
 
-  // returned beats: s1 the newest, s2 the centre, s3 the one before it
+  // returned beats: s1 the newest, s2 the center, s3 the one before it
   logic    s1_valid_r;
   rd_tag_t s1_tag_r;
   tribs_t  s1_data_r;
@@ -261,7 +261,7 @@ module bcr_eq_cov
     end
   end
 
-  // window of the centre beat, zero outside the sweep
+  // window of the center beat, zero outside the sweep
   window_t window;
 
   always_comb begin
@@ -281,7 +281,7 @@ module bcr_eq_cov
   // correlation engine
   logic                 add;
   logic                 c_add   [CORR_PAR];
-  logic [    CORR_W-1:0] c_sum   [CORR_PAR];
+  logic    [CORR_W-1:0] c_sum   [CORR_PAR];
   rd_tag_t              b_tag_r;
   rd_tag_t              c_tag_r;
 
@@ -329,10 +329,10 @@ module bcr_eq_cov
   // target energy, X in P sweep 0 and Y in sweep 1
   localparam int ET_PRODUCTS = 2 * LANES;
 
-  logic                          et_add;
-  sym_t     [ET_PRODUCTS-1:0]    et_operand;
-  logic                          et_c_add;
-  logic     [       ET_W-1:0]    et_sum;
+  logic                   et_add;
+  sym_t [ET_PRODUCTS-1:0] et_operand;
+  logic                   et_c_add;
+  logic [       ET_W-1:0] et_sum;
 
   assign et_add = s2_valid_r && s2_tag_r.kind == SWEEP_P && s2_tag_r.sweep < SWEEP_W'(2);
 
@@ -363,13 +363,13 @@ module bcr_eq_cov
   end
 
   // sweep results
-  logic      end_rf;
-  logic      end_p;
-  logic      r_done;
-  logic      p_done;
-  r_val_t    r_stored_r[R_STORED];
-  p_val_t    p_stored_r[P_STORED];
-  logic [ET_W-1:0] et_r;
+  logic              end_rf;
+  logic              end_p;
+  logic              r_done;
+  logic              p_done;
+  r_val_t            r_stored_r[R_STORED];
+  p_val_t            p_stored_r[P_STORED];
+  logic   [ET_W-1:0] et_r;
 
   assign end_rf = c_add[0] && c_tag_r.last && c_tag_r.kind == SWEEP_RF;
   assign end_p  = c_add[0] && c_tag_r.last && c_tag_r.kind == SWEEP_P;
@@ -462,11 +462,15 @@ module bcr_eq_cov
   endproperty
 
   property p_rd_return;
-    @(posedge i_clk) disable iff (!i_rst_n) i_rd_valid == $past(o_rd_en, RD_LAT);
+    @(posedge i_clk) disable iff (!i_rst_n) i_rd_valid == $past(
+        o_rd_en, RD_LAT
+    );
   endproperty
 
   property p_rd_tag;
-    @(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> i_rd_tag == $past(o_rd_tag, RD_LAT);
+    @(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> i_rd_tag == $past(
+        o_rd_tag, RD_LAT
+    );
   endproperty
 
   // a beat inside a sweep is followed by the next one in the next cycle

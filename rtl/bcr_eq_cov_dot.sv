@@ -10,10 +10,10 @@ module bcr_eq_cov_dot
     input logic i_rst_n,
 
     // operands, booth digits are taken from the multiplier
-    input logic                      i_add,
-    input logic                      i_first,
-    input sym_t       [PRODUCTS-1:0] i_mcand,
-    input sym_t       [PRODUCTS-1:0] i_mplier,
+    input logic                i_add,
+    input logic                i_first,
+    input sym_t [PRODUCTS-1:0] i_mcand,
+    input sym_t [PRODUCTS-1:0] i_mplier,
 
     // sum so far, two cycles later, with this beat added
     output logic         o_add,
@@ -64,7 +64,7 @@ module bcr_eq_cov_dot
     logic        [PART_W-1:0] part;
     part_rows_t               result;
     result = '0;
-    wide = PART_W'(x);
+    wide   = PART_W'(x);
     for (int j = 0; j < DIGITS; j++) begin
       mag = digits[j].one ? wide : (digits[j].two ? (wide <<< 1) : '0);
       part = mag ^ {PART_W{digits[j].neg}};
@@ -129,7 +129,7 @@ module bcr_eq_cov_dot
   logic [ROWS_B-1:0][W-1:0] tree_b;
   logic [ROWS_B-1:0][W-1:0] tree_b_r;
   logic [       1:0][W-1:0] tree_c;
-  logic [       W-1:0] acc_held;
+  logic [     W-1:0]        acc_held;
 
   bcr_xcorr_csa #(
       .W      (W),

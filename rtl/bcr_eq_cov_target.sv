@@ -24,12 +24,12 @@ module bcr_eq_cov_target
 
   typedef logic signed [SUM_W-1:0] sum_t;
 
-  logic                                phase_valid;
-  logic                                phase_first;
-  logic      [LANES-1:0][   EST_W-1:0] phase_theta;
-  logic      [LANES-1:0][   LUT_W-1:0] lut_cos;
-  logic      [LANES-1:0][   LUT_W-1:0] lut_sin;
-  ref_beat_t                           ref_r;
+  logic                             phase_valid;
+  logic                             phase_first;
+  logic      [LANES-1:0][EST_W-1:0] phase_theta;
+  logic      [LANES-1:0][LUT_W-1:0] lut_cos;
+  logic      [LANES-1:0][LUT_W-1:0] lut_sin;
+  ref_beat_t                        ref_r;
 
   // phase of each lane
   bcr_nco_phase #(

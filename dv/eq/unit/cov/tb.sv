@@ -13,31 +13,31 @@ module tb;
   } read_t;
 
   typedef struct {
-    int          cycle;
-    int          slot;
-    int          beat;
-    rd_tag_t     tag;
+    int      cycle;
+    int      slot;
+    int      beat;
+    rd_tag_t tag;
   } pending_t;
 
-  logic                  clk;
-  logic                  rst_n;
-  logic                  job_valid;
-  eq_job_t               job;
-  logic                  rd_en;
-  logic [ EQ_SLOT_W-1:0] rd_slot;
-  logic [BEAT_IDX_W-1:0] rd_beat;
-  rd_tag_t               rd_tag;
-  logic                  rd_valid;
-  beat_t                 rd_data;
-  ref_beat_t             rd_ref;
-  rd_tag_t               rd_tag_back;
-  logic                  w_valid;
-  logic [     EST_W-1:0] w;
-  logic                  r_valid;
-  r_set_t                r_set;
-  logic                  p_valid;
-  p_set_t                p_set;
-  logic [      ET_W-1:0] et;
+  logic                       clk;
+  logic                       rst_n;
+  logic                       job_valid;
+  eq_job_t                    job;
+  logic                       rd_en;
+  logic      [ EQ_SLOT_W-1:0] rd_slot;
+  logic      [BEAT_IDX_W-1:0] rd_beat;
+  rd_tag_t                    rd_tag;
+  logic                       rd_valid;
+  beat_t                      rd_data;
+  ref_beat_t                  rd_ref;
+  rd_tag_t                    rd_tag_back;
+  logic                       w_valid;
+  logic      [     EST_W-1:0] w;
+  logic                       r_valid;
+  r_set_t                     r_set;
+  logic                       p_valid;
+  p_set_t                     p_set;
+  logic      [      ET_W-1:0] et;
 
   bcr_eq_cov u_dut (
       .i_clk      (clk),
@@ -62,54 +62,54 @@ module tb;
   );
 
   // test state
-  string               name;
-  string               build;
-  int                  fd;
-  int                  jobs;
-  int                  jobs_done;
-  int                  checks;
-  int                  errors;
-  int                  now;
-  int                  watchdog;
+  string                 name;
+  string                 build;
+  int                    fd;
+  int                    jobs;
+  int                    jobs_done;
+  int                    checks;
+  int                    errors;
+  int                    now;
+  int                    watchdog;
 
   // store, both slots
-  beat_t               store_data   [EQ_SLOTS][TB_MAX];
-  ref_beat_t           store_ref    [EQ_SLOTS][TB_MAX];
-  pending_t            pending      [$];
+  beat_t                 store_data   [EQ_SLOTS] [TB_MAX];
+  ref_beat_t             store_ref    [EQ_SLOTS] [TB_MAX];
+  pending_t              pending      [       $];
 
   // current job
-  bit                  running;
-  int                  start_cycle;
-  int                  w_cycle;
-  int                  job_t_len;
-  int                  job_m;
-  int                  job_amp;
-  int                  job_slot;
-  int                  job_seq;
-  logic     [EST_W-1:0] job_w;
-  int                  job_w_at;
-  int                  job_gap;
-  int                  job_tb;
-  int                  rf_sweeps;
-  int                  r_bound;
-  int                  p_bound;
-  int                  r_seen;
-  int                  p_seen;
-  int                  p_reads_from;
-  int                  first_p_read;
-  int                  last_read;
-  int                  next_start;
-  read_t               reads        [$];
-  longint              exp_r        [R_CORRS];
-  longint              exp_p        [P_CORRS];
-  longint              exp_et;
+  bit                    running;
+  int                    start_cycle;
+  int                    w_cycle;
+  int                    job_t_len;
+  int                    job_m;
+  int                    job_amp;
+  int                    job_slot;
+  int                    job_seq;
+  logic      [EST_W-1:0] job_w;
+  int                    job_w_at;
+  int                    job_gap;
+  int                    job_tb;
+  int                    rf_sweeps;
+  int                    r_bound;
+  int                    p_bound;
+  int                    r_seen;
+  int                    p_seen;
+  int                    p_reads_from;
+  int                    first_p_read;
+  int                    last_read;
+  int                    next_start;
+  read_t                 reads        [       $];
+  longint                exp_r        [ R_CORRS];
+  longint                exp_p        [ P_CORRS];
+  longint                exp_et;
 
   // outputs at the last pulse, which they must hold
-  bit                  r_held;
-  bit                  p_held;
-  r_set_t              r_last;
-  p_set_t              p_last;
-  logic     [ ET_W-1:0] et_last;
+  bit                    r_held;
+  bit                    p_held;
+  r_set_t                r_last;
+  p_set_t                p_last;
+  logic      [ ET_W-1:0] et_last;
 
   `include "unit_checks.svh"
 
@@ -191,21 +191,34 @@ module tb;
     end
     item = reads.pop_front();
     check(int'(rd_slot) == job_slot, $sformatf("read slot %0d, job slot %0d", rd_slot, job_slot));
-    check(rd_tag.kind == item.kind && int'(rd_tag.sweep) == item.sweep
+    check(
+        rd_tag.kind == item.kind && int'(rd_tag.sweep) == item.sweep
           && int'(rd_tag.beat) == item.beat && rd_tag.first == item.first
           && rd_tag.last == item.last && rd_beat == rd_tag.beat,
-          $sformatf("read kind %0d sweep %0d beat %0d first %0b last %0b (port beat %0d), expected %0d %0d %0d %0b %0b",
-                    rd_tag.kind, rd_tag.sweep, rd_tag.beat, rd_tag.first, rd_tag.last, rd_beat,
-                    item.kind, item.sweep, item.beat, item.first, item.last));
+        $sformatf(
+        "read kind %0d sweep %0d beat %0d first %0b last %0b (port beat %0d), expected %0d %0d %0d %0b %0b",
+        rd_tag.kind,
+        rd_tag.sweep,
+        rd_tag.beat,
+        rd_tag.first,
+        rd_tag.last,
+        rd_beat,
+        item.kind,
+        item.sweep,
+        item.beat,
+        item.first,
+        item.last
+        ));
     if (item.kind == SWEEP_RF) begin
-      check(now == start_cycle + item.sweep * job_tb + item.beat,
-            $sformatf("RF read at cycle %0d, start %0d", now, start_cycle));
+      check(now == start_cycle + item.sweep * job_tb + item.beat, $sformatf(
+            "RF read at cycle %0d, start %0d", now, start_cycle));
     end else begin
       if (item.sweep == 0 && item.first) first_p_read = now;
-      check(now >= p_reads_from, $sformatf("P read at %0d before the RF sweeps end and w (%0d)",
-                                           now, p_reads_from));
+      check(now >= p_reads_from, $sformatf(
+            "P read at %0d before the RF sweeps end and w (%0d)", now, p_reads_from));
     end
-    pending.push_back('{cycle: now + RD_LAT, slot: int'(rd_slot), beat: int'(rd_beat), tag: rd_tag});
+    pending.push_back('{cycle: now + RD_LAT, slot: int'(rd_slot), beat: int'(rd_beat),
+                      tag: rd_tag});
     last_read = now;
   endtask
 
@@ -214,8 +227,8 @@ module tb;
     check(running && r_seen == 1, "R pulse outside a job or twice");
     check(now <= r_bound, $sformatf("R pulse at %0d, bound %0d", now, r_bound));
     for (int index = 0; index < R_CORRS; index++) begin
-      check(longint'(r_set[index]) == exp_r[index],
-            $sformatf("R[%0d] = %0d, model %0d", index, r_set[index], exp_r[index]));
+      check(longint'(r_set[index]) == exp_r[index], $sformatf(
+            "R[%0d] = %0d, model %0d", index, r_set[index], exp_r[index]));
     end
     r_last = r_set;
     r_held = 1'b1;
@@ -227,8 +240,8 @@ module tb;
     check(now <= p_bound, $sformatf("P pulse at %0d, bound %0d", now, p_bound));
     check(now > w_cycle && reads.size() == 0, "P pulse before w or before the last read");
     for (int index = 0; index < P_CORRS; index++) begin
-      check(longint'(p_set[index]) == exp_p[index],
-            $sformatf("P[%0d] = %0d, model %0d", index, p_set[index], exp_p[index]));
+      check(longint'(p_set[index]) == exp_p[index], $sformatf(
+            "P[%0d] = %0d, model %0d", index, p_set[index], exp_p[index]));
     end
     check(longint'(et) == exp_et, $sformatf("E_t = %0d, model %0d", et, exp_et));
     p_last  = p_set;
@@ -257,13 +270,13 @@ module tb;
     end
     if (p_valid && running) end_job();
 
-    job_valid <= 1'b0;
-    w_valid   <= 1'b0;
-    rd_valid  <= 1'b0;
-    job       <= 'x;
-    w         <= 'x;
-    rd_data   <= 'x;
-    rd_ref    <= 'x;
+    job_valid   <= 1'b0;
+    w_valid     <= 1'b0;
+    rd_valid    <= 1'b0;
+    job         <= 'x;
+    w           <= 'x;
+    rd_data     <= 'x;
+    rd_ref      <= 'x;
     rd_tag_back <= 'x;
     if (pending.size() != 0 && pending[0].cycle == now + 1) begin
       pending_t item;
@@ -279,18 +292,18 @@ module tb;
       start_cycle = now + 1;
       w_cycle     = start_cycle + job_w_at;
       plan_reads();
-      running = 1'b1;
-      r_seen  = 0;
-      p_seen  = 0;
-      next = '0;
-      next.slot     = EQ_SLOT_W'(job_slot);
-      next.seq      = EQ_SEQ_W'(job_seq);
-      next.cfg.t    = T_W'(job_t_len);
-      next.cfg.m    = EQ_M_W'(job_m);
-      next.cfg.amp  = AMP_W'(job_amp);
+      running         = 1'b1;
+      r_seen          = 0;
+      p_seen          = 0;
+      next            = '0;
+      next.slot       = EQ_SLOT_W'(job_slot);
+      next.seq        = EQ_SEQ_W'(job_seq);
+      next.cfg.t      = T_W'(job_t_len);
+      next.cfg.m      = EQ_M_W'(job_m);
+      next.cfg.amp    = AMP_W'(job_amp);
       next.cfg.lambda = LAMBDA_W'($urandom);
-      next.cfg.thr  = EQ_THR_W'($urandom);
-      next.cfg.bank = 1'($urandom);
+      next.cfg.thr    = EQ_THR_W'($urandom);
+      next.cfg.bank   = 1'($urandom);
       job_valid <= 1'b1;
       job       <= next;
     end
@@ -320,7 +333,7 @@ module tb;
     r_held    = 1'b0;
     p_held    = 1'b0;
     w_cycle   = 0;
-    fd = $fopen({build, "/cov_vectors.txt"}, "r");
+    fd        = $fopen({build, "/cov_vectors.txt"}, "r");
     if (fd == 0) begin
       $display("FAIL %s no vector file in %s", name, build);
       $fatal(1);
@@ -334,13 +347,13 @@ module tb;
       $display("FAIL %s vectors for %0d lanes and %0d taps", name, lanes, ntaps);
       $fatal(1);
     end
-    watchdog  = 100 + jobs * JOB_CYCLES_MAX;
+    watchdog   = 100 + jobs * JOB_CYCLES_MAX;
     next_start = 8;
 
-    rst_n     = 1'b0;
-    job_valid = 1'b0;
-    w_valid   = 1'b0;
-    rd_valid  = 1'b0;
+    rst_n      = 1'b0;
+    job_valid  = 1'b0;
+    w_valid    = 1'b0;
+    rd_valid   = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     now = 4;
