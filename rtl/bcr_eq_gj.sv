@@ -60,6 +60,7 @@ module bcr_eq_gj
 
   // control
   logic               busy_r;
+  logic               take_r;
   logic               load_r;
   logic               run_r;
   logic [        1:0] phase_r;
@@ -74,6 +75,7 @@ module bcr_eq_gj
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       busy_r      <= 1'b0;
+      take_r      <= 1'b0;
       load_r      <= 1'b0;
       run_r       <= 1'b0;
       phase_r     <= '0;
@@ -81,7 +83,8 @@ module bcr_eq_gj
       loop_done_r <= 1'b0;
       out_valid_r <= 1'b0;
     end else begin
-      load_r      <= i_valid;
+      take_r      <= i_valid;
+      load_r      <= take_r;
       loop_done_r <= run_r && last_pivot;
       out_valid_r <= recip_valid;
       if (i_valid) begin
@@ -109,6 +112,18 @@ module bcr_eq_gj
 
   assign o_valid = out_valid_r;
 
+  // The correlations are taken into registers first, because the diagonal add and the OR
+  // tree do not fit behind the input delay of the unit's ports.
+  r_set_t              r_r;
+  logic [LAMBDA_W-1:0] lambda_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      r_r      <= i_r;
+      lambda_r <= i_lambda;
+    end
+  end
+
   // A0 and its magnitude
   a0_t              a0_r[R_CORRS];
   logic [A0_MAG_W-1:0] a0_mag_r;
@@ -117,9 +132,9 @@ module bcr_eq_gj
 
   for (genvar index = 0; index < R_CORRS; index++) begin : g_a0
     if (diag_index(index) != 0) begin : g_diag
-      assign a0_in[index] = a0_t'(i_r[index]) + a0_t'({1'b0, i_lambda});
+      assign a0_in[index] = a0_t'(r_r[index]) + a0_t'({1'b0, lambda_r});
     end else begin : g_off
-      assign a0_in[index] = a0_t'(i_r[index]);
+      assign a0_in[index] = a0_t'(r_r[index]);
     end
   end
 
@@ -135,7 +150,7 @@ module bcr_eq_gj
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_valid) begin
+    if (take_r) begin
       a0_r     <= a0_in;
       a0_mag_r <= a0_mag;
     end
@@ -169,7 +184,7 @@ module bcr_eq_gj
 
   // The pivot and the pivot-column entry of each row drive every lane, so each is kept in
   // COPIES registers beside the store, loaded with the same value, to cut the fan-out.
-  localparam int COPIES = 4;
+  localparam int COPIES = 8;
 
   // working matrix, stored in place and turned by one row and one column at every pivot so that
   // the pivot is always at (0, 0); after DIM pivots the order is the original one again
@@ -302,7 +317,7 @@ module bcr_eq_gj
   endproperty
 
   property p_loop_in_job;
-    @(posedge i_clk) disable iff (!i_rst_n) run_r |-> busy_r && !load_r;
+    @(posedge i_clk) disable iff (!i_rst_n) run_r |-> busy_r && !load_r && !take_r;
   endproperty
 
   a_no_valid_while_busy :
