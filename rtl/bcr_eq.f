@@ -16,6 +16,12 @@ rtl/bcr_delay_line.sv
 rtl/bcr_framer.sv
 rtl/bcr_nco_phase.sv
 rtl/bcr_nco_lut.sv
+rtl/bcr_xcorr_pkg.sv
+rtl/bcr_solve_pkg.sv
+rtl/bcr_xcorr_csa.sv
+rtl/bcr_xcorr_acc.sv
+rtl/bcr_solve_dot.sv
+rtl/bcr_solve_pass.sv
 
 // units, each list with its own helper modules first
 -f rtl/bcr_eq_ingress.f

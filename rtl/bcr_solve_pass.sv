@@ -1,7 +1,9 @@
 module bcr_solve_pass
   import bcr_pkg::*;
   import bcr_solve_pkg::*;
-(
+#(
+    parameter int STEP_SHIFT = EST_SHIFT
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -20,7 +22,7 @@ module bcr_solve_pass
   localparam int STAGES = 12;
   localparam atan_t ATAN = atan_table();
   localparam coef_table_t COEF = coef_table();
-  localparam logic signed [NUM_W-1:0] EST_ROUND = NUM_W'(1) <<< (EST_SHIFT - 1);
+  localparam logic signed [NUM_W-1:0] EST_ROUND = NUM_W'(1) <<< (STEP_SHIFT - 1);
   localparam logic signed [NUM_W-1:0] SLOPE_ROUND = NUM_W'(1) <<< (SLOPE_SHIFT - 1);
   localparam logic signed [NUM_W-1:0] EST_HIGH = (NUM_W'(1) <<< (EST_W - 1)) - NUM_W'(1);
   localparam logic signed [NUM_W-1:0] EST_LOW = -(NUM_W'(1) <<< (EST_W - 1));
@@ -353,7 +355,7 @@ module bcr_solve_pass
   logic signed [NUM_W-1:0] est_wide;
   logic [EST_W-1:0] est;
 
-  assign est_wide = num >>> EST_SHIFT;
+  assign est_wide = num >>> STEP_SHIFT;
 
   always_comb begin
     if (est_wide > EST_HIGH) begin
