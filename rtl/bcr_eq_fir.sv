@@ -150,7 +150,7 @@ module bcr_eq_fir
 
   // stage 1, window with the look-ahead from the next beat, booth encoded
   logic next_same;
-  sym_digits_t [TRIBS-1:0][WIN-1:0] digits;
+  sym_digits_t digits[TRIBS][WIN];
 
   assign next_same = s0_valid_r && !s0_side_r.last && i_dl_valid;
 
@@ -170,11 +170,11 @@ module bcr_eq_fir
     end
   end
 
-  logic                             s1_valid_r;
-  eq_side_t                         s1_side_r;
-  eq_record_t                       s1_rec_r;
-  logic        [COPIES-1:0]         s1_sel_r;
-  sym_digits_t [ TRIBS-1:0][WIN-1:0] s1_digits_r;
+  logic                     s1_valid_r;
+  eq_side_t                 s1_side_r;
+  eq_record_t               s1_rec_r;
+  logic        [COPIES-1:0] s1_sel_r;
+  sym_digits_t              s1_digits_r[TRIBS][WIN];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -219,7 +219,7 @@ module bcr_eq_fir
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    sym_digits_t [TRIBS-1:0][NTAPS-1:0] lane_digits;
+    sym_digits_t lane_digits[TRIBS][NTAPS];
 
     always_comb begin
       for (int trib = 0; trib < TRIBS; trib++) begin

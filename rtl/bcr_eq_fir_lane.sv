@@ -6,8 +6,8 @@ module bcr_eq_fir_lane
     input logic i_clk,
 
     // symbols x_a,k+n-H of this lane, booth encoded, and the taps of its group
-    input sym_digits_t [TRIBS-1:0][NTAPS-1:0] i_digits,
-    input tap_set_t                           i_taps,
+    input sym_digits_t i_digits[TRIBS][NTAPS],
+    input tap_set_t    i_taps,
 
     // output kept in the next cycle, else zero
     input logic i_keep,
@@ -25,17 +25,18 @@ module bcr_eq_fir_lane
     logic [SUM_W-1:0] sums[2];
 
     // partial products, ordered by booth digit
-    for (genvar in = 0; in < TRIBS; in++) begin : g_in
-      for (genvar n = 0; n < NTAPS; n++) begin : g_tap
-        for (genvar row = 0; row < PP_ROWS; row++) begin : g_row
-          assign rows[row*PRODUCTS+in*NTAPS+n] = booth_row(
-              i_digits[in][n], i_taps[tap_index(out, in, n)], row
-          );
-        end
+    always_comb begin
+      for (int index = 0; index < SUM_ROWS - 1; index++) begin
+        int in;
+        int n;
+        int row;
+        row = index / PRODUCTS;
+        in = (index % PRODUCTS) / NTAPS;
+        n = index % NTAPS;
+        rows[index] = booth_row(i_digits[in][n], i_taps[tap_index(out, in, n)], row);
       end
+      rows[SUM_ROWS-1] = CONST;
     end
-
-    assign rows[SUM_ROWS-1] = CONST;
 
     bcr_eq_fir_csa #(
         .W      (SUM_W),

@@ -73,28 +73,4 @@ package bcr_eq_fir_pkg;
     return SUM_W'((64'd1 << (TAP_FRAC - 1)) - longint'(PRODUCTS) * bias);
   endfunction
 
-  // rows left after levels of 3:2 compressors
-  function automatic int csa_rows(input int rows, input int levels);
-    int left;
-    left = rows;
-    for (int level = 0; level < levels; level++) begin
-      if (left > 2) begin
-        left = 2 * (left / 3) + left % 3;
-      end
-    end
-    return left;
-  endfunction
-
-  function automatic int csa_levels(input int rows);
-    int levels;
-    int left;
-    levels = 0;
-    left   = rows;
-    while (left > 2) begin
-      left = 2 * (left / 3) + left % 3;
-      levels++;
-    end
-    return levels;
-  endfunction
-
 endpackage
