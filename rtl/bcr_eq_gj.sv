@@ -183,7 +183,8 @@ module bcr_eq_gj
   end
 
   // The pivot and the pivot-column entry of each row drive every lane, so each is kept in
-  // COPIES registers beside the store, loaded with the same value, to cut the fan-out.
+  // COPIES registers beside the store, loaded with the same value and kept apart in synthesis,
+  // to cut the fan-out.
   localparam int COPIES = 8;
 
   // working matrix, stored in place and turned by one row and one column at every pivot so that
@@ -192,7 +193,9 @@ module bcr_eq_gj
   gj_m_t [DIM-1:0] aside_r;
   gj_m_t [DIM:0] row_out[DIM];
   gj_m_t [DIM:0] pivot_row;
+  (* keep *)
   gj_m_t [COPIES-1:0] pivot_copy_r;
+  (* keep *)
   gj_m_t [COPIES-1:0] col_copy_r[DIM];
   logic mul_en;
   logic sub_en;
