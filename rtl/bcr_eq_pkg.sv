@@ -76,7 +76,7 @@ package bcr_eq_pkg;
   localparam int GJ_PROD_W = 2 * GJ_W + 1;
   localparam int RECIP_W = GJ_W;
   localparam int GJ_SHIFT_W = 6;
-  localparam int S_W = GJ_W + P_W + $clog2(DIM);
+  localparam int TAP_S_W = GJ_W + P_W + $clog2(DIM);
   localparam int F_W = W_TAP + P_W + $clog2(DIM * TRIBS) + 1;
   localparam int QUAL_EQ_W = 16;
 

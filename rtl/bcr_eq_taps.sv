@@ -21,7 +21,7 @@ module bcr_eq_taps
   localparam int LANE_GROUPS = ceil_div(NTAPS, CHUNKS_MAX);
   localparam int LANES_S = TRIBS * LANE_GROUPS;
   localparam int CHUNKS = ceil_div(DIM, LANES_S);
-  localparam int SUM_W = bcr_eq_pkg::S_W;
+  localparam int SUM_W = bcr_eq_pkg::TAP_S_W;
 
   // P is taken in halves, so that every multiply is at most GJ_W x GJ_W
   localparam int P_LOW_W = P_W / 2;
