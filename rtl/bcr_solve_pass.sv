@@ -27,6 +27,11 @@ module bcr_solve_pass
   localparam logic signed [NUM_W-1:0] EST_HIGH = (NUM_W'(1) <<< (EST_W - 1)) - NUM_W'(1);
   localparam logic signed [NUM_W-1:0] EST_LOW = -(NUM_W'(1) <<< (EST_W - 1));
 
+  // With the shift of Bursa-CR the estimate stays below 2^30 + 2^27 for any lag angles at every
+  // M up to 64, so the saturation below is reached only with a smaller shift.
+  localparam logic signed [NUM_W-1:0] EST_REACH = (NUM_W'(1) <<< (EST_W - 2))
+      + (NUM_W'(1) <<< (EST_W - 5));
+
   typedef logic signed [ANG_W-1:0] angle_t;
   typedef logic signed [V_W-1:0] v_t;
   typedef logic signed [LS_SUM_W-1:0] s_t;
@@ -430,9 +435,17 @@ module bcr_solve_pass
     valid_r[STAGES] && !meta_r[STAGES].last |-> slope_wide == NUM_W'(PHI_W'(slope_wide));
   endproperty
 
+  property p_est_reach;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    valid_r[STAGES] && meta_r[STAGES].last && (STEP_SHIFT >= EST_SHIFT) |->
+        est_wide <= EST_REACH && est_wide >= -EST_REACH;
+  endproperty
+
   a_pass_spacing :
   assert property (p_pass_spacing);
   a_slope_range :
   assert property (p_slope_range);
+  a_est_reach :
+  assert property (p_est_reach);
 
 endmodule

@@ -295,11 +295,13 @@ def exact_burst(rng, burst):
     fill_lags(burst, c0, lags)
 
 
-def walk_burst(rng, burst, push_up, c0_w):
+def walk_burst(rng, burst, push_up, c0_w, side=0):
     """Lag sums placed so that every lag unwraps close to half a turn from its prediction.
 
     With push_up each lag lands just short of +1/2 turn, so the slope climbs as far as the
-    unwrap lets it; otherwise the side and the distance, 0 to m LSB, are drawn per lag.
+    unwrap lets it; otherwise the side and the distance, 0 to m LSB, are drawn per lag.  With
+    side every lag lands 4096 LSB inside half a turn on that side, which the CORDIC's error
+    cannot cross, so the estimate comes within 0.05% of its bound.
     """
     shift = int(rng.integers(0, c0_w - (CORDIC_W - 2) + 1))
     c0 = (1 << (CORDIC_W - 2 + shift)) - 1 if shift else (1 << (CORDIC_W - 2)) - 1
@@ -313,7 +315,9 @@ def walk_burst(rng, burst, push_up, c0_w):
             pred = 0
         else:
             pred = model(c0, lags + [(1 << shift, 0)], m, 0)["pred"][m]
-        if push_up:
+        if side:
+            offset = side * ((1 << (ANG_W - 1)) - 4096)
+        elif push_up:
             offset = (1 << (ANG_W - 1)) - int(rng.integers(1, 2 * m + 2))
         else:
             offset = int(rng.choice([-1, 1])) * ((1 << (ANG_W - 1)) - int(rng.integers(-m, m + 1)))
@@ -438,6 +442,14 @@ def make_scenario(case, rng, params, count):
             burst = Burst(src, n_choice(rng, n_max), m, int(rng.choice([0, THR_DEFAULT])), True,
                           END_DONE)
             walk_burst(rng, burst, rng.random() < 0.3, c0_w)
+            burst.gap = int(rng.integers(3, 30))
+            burst.spacing = int(rng.choice([6, 7, 12]))
+
+        elif case == "reach":
+            # the largest estimate the unwrap allows, on both sides
+            m = int(rng.choice(sorted({2, min(4, m_max), m_max - 1, m_max} - {0, 1})))
+            burst = Burst(src, n_choice(rng, n_max), m, THR_DEFAULT, True, END_DONE)
+            walk_burst(rng, burst, False, c0_w, side=int(rng.choice([-1, 1])))
             burst.gap = int(rng.integers(3, 30))
             burst.spacing = int(rng.choice([6, 7, 12]))
 
@@ -570,11 +582,12 @@ def main():
     print("%s: %d bursts, %d estimated, %d reliable, worst tone error %.5f rad" %
           (args.case, len(bursts), len(est), sum(b.passed for b in est), worst))
     print("%s: %d with C(0) = 0, %d clamped, %d with THR at the ratio, %d exact, %d lag-1 wraps, "
-          "%d unwraps within m of half a turn, %d saturated, M %s" % (
+          "%d unwraps within m of half a turn, %d saturated, largest |est| %d, M %s" % (
               args.case, sum(b.c0 == 0 for b in est), sum(b.quality == 65535 for b in est),
               sum(b.thr == b.quality for b in est), sum(b.exact for b in est),
               sum(b.wrapped for b in est), sum(b.near_edge for b in est),
-              sum(b.saturated for b in est), sorted({b.m for b in bursts})))
+              sum(b.saturated for b in est), max([abs(b.est) for b in est], default=0),
+              sorted({b.m for b in bursts})))
 
 
 if __name__ == "__main__":
