@@ -505,6 +505,17 @@ part (interface specification, Fourth power), so these arms have no cover
 point. bcr_pow4 and bcr_cpe_pow4 do not saturate the real part, and an
 assertion in each checks both bounds of the first squaring in every test.
 
+The estimate of bcr_solve_pass cannot reach its saturation at the shift of
+Bursa-CR (interface specification, Unwrap and least squares), and the module
+keeps it only for Bursa-EQ. The assertion ``a_est_reach`` holds the Bursa-CR
+estimate within ``2^30 + 2^27`` instead. The unit test ``reach_1`` of
+``dv/unit/solve``, in the production and m64 builds, places every lag 4096
+LSB inside half a turn from its prediction, on one side for the whole burst,
+which the CORDIC's error cannot cross. Its largest estimate in seed 1 is
+1,051,650,095 at M = 16 and 1,116,565,903 at M = 64, within 0.05% of the bound
+of the specification. A copy of the module with the bound of the assertion
+lowered to ``2^29 + 2^27`` failed this test in the team simulator.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 50 34
