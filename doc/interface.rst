@@ -390,12 +390,12 @@ passes of a job follow one another without a gap, and a waiting job can start
 in the cycle after the last pass of the job before it. Cycle k of a pass (k = 0
 for its first cycle) takes beat k of the window.
 
-A job frees its slot once its last pass has taken the window's last beat. The
-slot is free for a burst whose first beat comes 2 or more cycles after the
-cycle in which the last pass takes that beat, which is the last cycle of the
-pass unless the window has fewer than 6 beats. A job of one pass that starts
-on arrival frees its slot later, for a burst whose first beat comes 4 or more
-cycles after the last cycle of its pass.
+A job that runs frees its slot once its last pass has taken the window's last
+beat. The slot is free for a burst whose first beat comes 2 or more cycles
+after the cycle in which the last pass takes that beat, which is the last cycle
+of the pass unless the window has fewer than 6 beats. A job of one pass that
+starts on arrival frees its slot later, for a burst whose first beat comes 4
+or more cycles after the last cycle of its pass.
 
 The deadline is always counted with the full N. A job that starts s cycles
 after its burst's first beat is estimated only when
