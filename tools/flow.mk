@@ -3,13 +3,19 @@ FILES_l16 := rtl/bcr_l16.f
 FILES_n256 := rtl/bcr_n256.f
 FILES_m4 := rtl/bcr_m4.f
 FILES_m64 := rtl/bcr_m64.f
+FILES_eq := rtl/bcr_eq.f
+FILES_eq_l16 := rtl/bcr_eq_l16.f
+FILES_eq_k3 := rtl/bcr_eq_k3.f
+FILES_eq_k15 := rtl/bcr_eq_k15.f
+FILES_eq_t256 := rtl/bcr_eq_t256.f
+FILES_eq_m4 := rtl/bcr_eq_m4.f
 MODELS_F := dv/models/models.f
 
 # macro models: the bcr_ ones are helpers, the rest are the platform's macros
 MODELS := $(shell sed -e 's://.*::' $(MODELS_F))
 MACROS := $(filter-out bcr_%,$(basename $(notdir $(MODELS))))
 LINT_BUILD ?= prod
-RTL_LISTED := $(shell sed -e 's://.*::' $(FILES_prod))
+RTL_LISTED := $(shell sed -e 's://.*::' $(FILES_prod) rtl/bcr_eq*.f | grep -o 'rtl/[^ ]*\.sv')
 
 VERILATOR_LINT := verilator --lint-only -Wall lint/verilator.vlt
 SLANG_LINT := slang -Wextra -Werror -f lint/slang.f
@@ -23,18 +29,22 @@ echo "== lint $(1): slang"; \
 $(SLANG_LINT) -q -f $(FILES_$(1)) -f $(MODELS_F) --top $(2) || status=1;
 endef
 
-# a source under rtl/ that the production list leaves out fails the lint
+# a source under rtl/ that neither block's lists name fails the lint
 check_listed = missing="$(filter-out $(RTL_LISTED),$(wildcard rtl/*.sv))"; \
-	if [ -n "$$missing" ]; then echo "not in $(FILES_prod): $$missing"; status=1; fi;
+	if [ -n "$$missing" ]; then echo "not in the file lists: $$missing"; status=1; fi;
 
-.PHONY: $(addprefix lint-,$(BUILDS))
+.PHONY: $(addprefix lint-,$(BUILDS) $(EQ_BUILDS))
 
-# every build is linted before the target fails
+# every build of both blocks is linted before the target fails
 lint:
-	@status=0; $(check_listed) $(foreach build,$(BUILDS),$(call lint_build,$(build),bcr_top)) exit $$status
+	@status=0; $(check_listed) $(foreach build,$(BUILDS),$(call lint_build,$(build),bcr_top)) \
+	$(foreach build,$(EQ_BUILDS),$(call lint_build,$(build),bcr_eq_top)) exit $$status
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@status=0; $(check_listed) $(call lint_build,$*,bcr_top) exit $$status
+
+$(addprefix lint-,$(EQ_BUILDS)): lint-%:
+	@status=0; $(check_listed) $(call lint_build,$*,bcr_eq_top) exit $$status
 
 lint-unit:
 	@test -n "$(UNIT)" || { echo "usage: make lint-unit UNIT=bcr_name [LINT_BUILD=prod]"; exit 2; }
@@ -59,6 +69,7 @@ formal-full:
 
 elab:
 	$(GATESYN_ELAB) --top bcr_top -f $(FILES_prod)
+	$(GATESYN_ELAB) --top bcr_eq_top -f $(FILES_eq)
 
 # mutants
 MUTANT_SIM := poppy
