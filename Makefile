@@ -1,6 +1,7 @@
 # tool commands are in tools/flow.mk; see tools/README.rst
 
 BUILDS := prod l16 n256 m4 m64
+EQ_BUILDS := eq eq_l16 eq_k3 eq_k15 eq_t256 eq_m4
 SIM ?= both
 TESTS ?=
 TEST_BUILD ?= build/tests
