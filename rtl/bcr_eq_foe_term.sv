@@ -37,14 +37,16 @@ module bcr_eq_foe_term
 
   function automatic v_t scale(input logic signed [SYM_W-1:0] value, input weight_t weight);
     v_t wide;
+    v_t scaled;
     wide = v_t'(value);
     case (weight)
-      weight_t'(2): return wide <<< 1;
-      weight_t'(1): return wide;
-      weight_t'(-1): return -wide;
-      weight_t'(-2): return -(wide <<< 1);
-      default: return '0;
+      weight_t'(2): scaled = wide <<< 1;
+      weight_t'(1): scaled = wide;
+      weight_t'(-1): scaled = -wide;
+      weight_t'(-2): scaled = -(wide <<< 1);
+      default: scaled = '0;
     endcase
+    return scaled;
   endfunction
 
   // delta from the reference bits, both parts in -2..2
