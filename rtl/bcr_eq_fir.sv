@@ -120,12 +120,12 @@ module bcr_eq_fir
 
   assign in_data = to_tribs(i_dl_data, beat_lanes(i_dl_side.trunc, i_dl_side.last, i_dl_side.lanes));
 
-  logic       s0_valid_r;
-  eq_side_t   s0_side_r;
-  tribs_t     s0_data_r;
-  logic       s0_bank_r;
-  eq_record_t s0_rec_r;
-  edge_t      prev_tail_r;
+  logic                    s0_valid_r;
+  eq_side_t                s0_side_r;
+  tribs_t                  s0_data_r;
+  logic       [COPIES-1:0] s0_sel_r;
+  eq_record_t              s0_rec_r;
+  edge_t                   prev_tail_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -138,7 +138,7 @@ module bcr_eq_fir
   always_ff @(posedge i_clk) begin
     s0_side_r <= i_dl_side;
     s0_data_r <= in_data;
-    s0_bank_r <= in_bank;
+    s0_sel_r  <= {COPIES{in_bank}};
     s0_rec_r  <= rec_bank_r[in_bank];
     for (int trib = 0; trib < TRIBS; trib++) begin
       for (int pos = 0; pos < HALF; pos++) begin
@@ -148,7 +148,8 @@ module bcr_eq_fir
     end
   end
 
-  // stage 1, window with the look-ahead from the next beat, booth encoded
+  // stage 1, window with the look-ahead from the next beat, booth encoded, and
+  // the taps of the beat's bank
   logic next_same;
   sym_digits_t digits[TRIBS][WIN];
 
@@ -173,7 +174,7 @@ module bcr_eq_fir
   logic                     s1_valid_r;
   eq_side_t                 s1_side_r;
   eq_record_t               s1_rec_r;
-  logic        [COPIES-1:0] s1_sel_r;
+  tap_set_t    [COPIES-1:0] s1_taps_r;
   sym_digits_t              s1_digits_r[TRIBS][WIN];
 
   always_ff @(posedge i_clk) begin
@@ -187,7 +188,9 @@ module bcr_eq_fir
   always_ff @(posedge i_clk) begin
     s1_side_r   <= s0_side_r;
     s1_rec_r    <= s0_rec_r;
-    s1_sel_r    <= {COPIES{s0_bank_r}};
+    for (int copy = 0; copy < COPIES; copy++) begin
+      s1_taps_r[copy] <= s0_sel_r[copy] ? bank_r[1][copy] : bank_r[0][copy];
+    end
     s1_digits_r <= digits;
   end
 
@@ -196,7 +199,6 @@ module bcr_eq_fir
   eq_side_t                        s2_side_r;
   eq_record_t                      s2_rec_r;
   logic       [  LANE_CNT_W-1:0]   s2_count;
-  tap_set_t   [      COPIES-1:0]   taps;
   sym_t       [       LANES-1:0][TRIBS-1:0] lane_y;
 
   always_ff @(posedge i_clk) begin
@@ -214,10 +216,6 @@ module bcr_eq_fir
 
   assign s2_count = beat_lanes(s2_side_r.trunc, s2_side_r.last, s2_side_r.lanes);
 
-  for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
-    assign taps[copy] = s1_sel_r[copy] ? bank_r[1][copy] : bank_r[0][copy];
-  end
-
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     sym_digits_t lane_digits[TRIBS][NTAPS];
 
@@ -232,7 +230,7 @@ module bcr_eq_fir
     bcr_eq_fir_lane u_lane (
         .i_clk   (i_clk),
         .i_digits(lane_digits),
-        .i_taps  (taps[lane/COPY_LANES]),
+        .i_taps  (s1_taps_r[lane/COPY_LANES]),
         .i_keep  (s2_valid_r && (lane < int'(s2_count))),
         .o_y     (lane_y[lane])
     );
