@@ -1,4 +1,3 @@
 rtl/bcr_eq_fir_pkg.sv
-rtl/bcr_eq_fir_csa.sv
 rtl/bcr_eq_fir_lane.sv
 rtl/bcr_eq_fir.sv

@@ -148,10 +148,10 @@ module bcr_eq_fir
     end
   end
 
-  // stage 1, window with the look-ahead from the next beat, booth encoded, and
+  // stage 1, window with the look-ahead from the next beat, and
   // the taps of the beat's bank
   logic next_same;
-  sym_digits_t digits[TRIBS][WIN];
+  sym_t window[TRIBS][WIN];
 
   assign next_same = s0_valid_r && !s0_side_r.last && i_dl_valid;
 
@@ -166,7 +166,7 @@ module bcr_eq_fir
         end else begin
           value = next_same ? in_data[trib][pos-HALF-LANES] : '0;
         end
-        digits[trib][pos] = booth_encode(value);
+        window[trib][pos] = value;
       end
     end
   end
@@ -175,7 +175,7 @@ module bcr_eq_fir
   eq_side_t                 s1_side_r;
   eq_record_t               s1_rec_r;
   tap_set_t    [COPIES-1:0] s1_taps_r;
-  sym_digits_t              s1_digits_r[TRIBS][WIN];
+  sym_t                     s1_window_r[TRIBS][WIN];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -191,7 +191,7 @@ module bcr_eq_fir
     for (int copy = 0; copy < COPIES; copy++) begin
       s1_taps_r[copy] <= s0_sel_r[copy] ? bank_r[1][copy] : bank_r[0][copy];
     end
-    s1_digits_r <= digits;
+    s1_window_r <= window;
   end
 
   // stage 2 and 3, products in the lanes
@@ -217,19 +217,19 @@ module bcr_eq_fir
   assign s2_count = beat_lanes(s2_side_r.trunc, s2_side_r.last, s2_side_r.lanes);
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    sym_digits_t lane_digits[TRIBS][NTAPS];
+    sym_t lane_sym[TRIBS][NTAPS];
 
     always_comb begin
       for (int trib = 0; trib < TRIBS; trib++) begin
         for (int n = 0; n < NTAPS; n++) begin
-          lane_digits[trib][n] = s1_digits_r[trib][lane+n];
+          lane_sym[trib][n] = s1_window_r[trib][lane+n];
         end
       end
     end
 
     bcr_eq_fir_lane u_lane (
         .i_clk   (i_clk),
-        .i_digits(lane_digits),
+        .i_sym   (lane_sym),
         .i_taps  (s1_taps_r[lane/COPY_LANES]),
         .i_keep  (s2_valid_r && (lane < int'(s2_count))),
         .o_y     (lane_y[lane])

@@ -5,9 +5,9 @@ module bcr_eq_fir_lane
 (
     input logic i_clk,
 
-    // symbols x_a,k+n-H of this lane, booth encoded, and the taps of its group
-    input sym_digits_t i_digits[TRIBS][NTAPS],
-    input tap_set_t    i_taps,
+    // symbols x_a,k+n-H of this lane and the taps of its group
+    input sym_t     i_sym [TRIBS][NTAPS],
+    input tap_set_t i_taps,
 
     // output kept in the next cycle, else zero
     input logic i_keep,
@@ -15,55 +15,37 @@ module bcr_eq_fir_lane
     output sym_t [TRIBS-1:0] o_y
 );
 
-  localparam logic [SUM_W-1:0] CONST = sum_const();
+  localparam logic signed [SUM_W-1:0] HALF_LSB = SUM_W'(1) <<< (TAP_FRAC - 1);
 
-  logic [TRIBS-1:0][1:0][SUM_W-1:0] pair;
-  logic [TRIBS-1:0][1:0][SUM_W-1:0] pair_r;
+  // The products and the rounding half are written as one sum, which synthesis
+  // builds as one carry-save tree with a single carry-propagate add at its end.
+  // Products written out as booth rows would be kept as plain gates instead.
+  logic signed [SUM_W-1:0] sum  [TRIBS];
+  logic signed [SUM_W-1:0] sum_r[TRIBS];
 
-  for (genvar out = 0; out < TRIBS; out++) begin : g_out
-    logic [SUM_W-1:0] rows[SUM_ROWS];
-    logic [SUM_W-1:0] sums[2];
-
-    // partial products, ordered by booth digit
-    always_comb begin
-      for (int index = 0; index < SUM_ROWS - 1; index++) begin
-        int in;
-        int n;
-        int row;
-        row = index / PRODUCTS;
-        in = (index % PRODUCTS) / NTAPS;
-        n = index % NTAPS;
-        rows[index] = booth_row(i_digits[in][n], i_taps[tap_index(out, in, n)], row);
+  always_comb begin
+    for (int out = 0; out < TRIBS; out++) begin
+      sum[out] = HALF_LSB;
+      for (int in = 0; in < TRIBS; in++) begin
+        for (int n = 0; n < NTAPS; n++) begin
+          sum[out] += SUM_W'(i_taps[tap_index(out, in, n)]) * SUM_W'(i_sym[in][n]);
+        end
       end
-      rows[SUM_ROWS-1] = CONST;
     end
-
-    bcr_eq_fir_csa #(
-        .W      (SUM_W),
-        .ROWS_IN(SUM_ROWS)
-    ) u_tree (
-        .i_rows(rows),
-        .o_rows(sums)
-    );
-
-    assign pair[out][0] = sums[0];
-    assign pair[out][1] = sums[1];
   end
 
   always_ff @(posedge i_clk) begin
-    pair_r <= pair;
+    sum_r <= sum;
   end
 
-  // carry-propagate add, round and saturate
+  // scale and saturate
   sym_t [TRIBS-1:0] y_next;
   sym_t [TRIBS-1:0] y_r;
 
   always_comb begin
     for (int out = 0; out < TRIBS; out++) begin
-      logic signed [SUM_W-1:0] sum;
       logic signed [SUM_W-1:0] shifted;
-      sum = pair_r[out][0] + pair_r[out][1];
-      shifted = sum >>> TAP_FRAC;
+      shifted = sum_r[out] >>> TAP_FRAC;
       if (shifted[SUM_W-1:SYM_W-1] == '0 || shifted[SUM_W-1:SYM_W-1] == '1) begin
         y_next[out] = shifted[SYM_W-1:0];
       end else begin
