@@ -280,9 +280,10 @@ with reason busy.
 
 A job's length is ``ACQ(T, M)`` cycles, the function ``acq_cycles`` of
 ``bcr_eq_pkg``. With R_SWEEPS = ceil((10 + 16 (K-1)) / 16), P_SWEEPS = K,
-PA = ceil(M/2) and the constants of the package,
+PA = ceil(M/2), the step's time ``FOE = TB + max(TB, 6) (PA - 1) + FOE_LAT``
+and the constants of the package,
 
-``ACQ = max(TB R_SWEEPS + R_LAT + GJ_LAT, max(TB R_SWEEPS, TB PA + FOE_LAT) + TB P_SWEEPS + P_LAT) + W_LAT``.
+``ACQ = max(TB R_SWEEPS + R_LAT + GJ_LAT, max(TB R_SWEEPS, FOE) + TB P_SWEEPS + P_LAT) + W_LAT``.
 
 At T = 512 and M = 16 it is 196 cycles.
 

@@ -61,13 +61,14 @@ burst's first beat is at the input port, and its timestamp is the value of
        y + RD_LAT
    * - ``w``
      - foe, cov and solve
-     - one-cycle pulse by cycle x + TB PA + FOE_LAT
+     - one-cycle pulse by cycle x + TB + max(TB, 6) (PA - 1) + FOE_LAT, since
+       the shared lag solver takes a pass at most every 6 cycles
    * - ``r``
      - cov, solve
      - one-cycle pulse by cycle x + TB R_SWEEPS + R_LAT
    * - ``p``, ``et``
      - cov, solve
-     - one-cycle pulse by x + max(TB R_SWEEPS, TB PA + FOE_LAT) + TB K + P_LAT
+     - one-cycle pulse by x + max(TB R_SWEEPS, the time of w) + TB K + P_LAT
    * - ``set``
      - solve, fir
      - one-cycle pulse in cycle c + EQ_DELAY_BEATS - SET_LEAD, with the set and

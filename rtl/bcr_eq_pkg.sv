@@ -82,7 +82,8 @@ package bcr_eq_pkg;
 
   // job schedule, upper bounds the units meet, cycles from the job's start
   localparam int R_LAT = 6;
-  localparam int FOE_LAT = 28;
+  localparam int FOE_LAT = 20;
+  localparam int FOE_PASS_MIN = 6;
   localparam int GJ_INIT = 2;
   localparam int PIVOT_CYCLES = 3;
   localparam int GJ_BACK = 12;
@@ -95,6 +96,13 @@ package bcr_eq_pkg;
   localparam int SET_LEAD = 2;
   localparam int EQ_DELAY_MARGIN = 16;
 
+  // step w known, the lag solver takes a pass at most every FOE_PASS_MIN cycles
+  function automatic int foe_cycles(input int t, input int m);
+    int tb;
+    tb = t / LANES;
+    return tb + max2(tb, FOE_PASS_MIN) * (ceil_div(m, 2) - 1) + FOE_LAT;
+  endfunction
+
   // job length for training T and M lags, the engine is busy for exactly this long
   function automatic int acq_cycles(input int t, input int m);
     int tb;
@@ -105,7 +113,7 @@ package bcr_eq_pkg;
     tb = t / LANES;
     passes = ceil_div(m, 2);
     gj_path = tb * R_SWEEPS + R_LAT + GJ_LAT;
-    p_start = max2(tb * R_SWEEPS, tb * passes + FOE_LAT);
+    p_start = max2(tb * R_SWEEPS, foe_cycles(t, m));
     p_path = p_start + tb * P_SWEEPS + P_LAT;
     return max2(gj_path, p_path) + W_LAT;
   endfunction

@@ -97,7 +97,8 @@ class EqParams:
 
         # job schedule
         self.r_lat = 6
-        self.foe_lat = 28
+        self.foe_lat = 20
+        self.foe_pass_min = 6
         self.gj_init = 2
         self.pivot_cycles = 3
         self.gj_back = 12
@@ -154,11 +155,15 @@ class EqParams:
     def tb(self, t):
         return t // self.lanes
 
+    def foe_cycles(self, t, m):
+        tb = t // self.lanes
+        return tb + max(tb, self.foe_pass_min) * (ceil_div(m, 2) - 1) + self.foe_lat
+
     def acq_cycles(self, t, m):
         tb = t // self.lanes
         passes = ceil_div(m, 2)
         gj_path = tb * self.r_sweeps + self.r_lat + self.gj_lat
-        p_start = max(tb * self.r_sweeps, tb * passes + self.foe_lat)
+        p_start = max(tb * self.r_sweeps, self.foe_cycles(t, m))
         p_path = p_start + tb * self.p_sweeps + self.p_lat
         return max(gj_path, p_path) + self.w_lat
 

@@ -177,8 +177,8 @@ module tb;
       end
     end
     r_bound = start_cycle + job_tb * R_SWEEPS + R_LAT;
-    p_bound = start_cycle + ((job_tb * R_SWEEPS > job_tb * passes + FOE_LAT) ?
-        job_tb * R_SWEEPS : job_tb * passes + FOE_LAT) + job_tb * P_SWEEPS + P_LAT;
+    p_bound = start_cycle + ((job_tb * R_SWEEPS > foe_cycles(job_tb * LANES, job_m)) ?
+        job_tb * R_SWEEPS : foe_cycles(job_tb * LANES, job_m)) + job_tb * P_SWEEPS + P_LAT;
     p_reads_from = start_cycle + job_tb * rf_sweeps;
     if (p_reads_from < w_cycle) p_reads_from = w_cycle;
   endtask

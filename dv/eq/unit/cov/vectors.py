@@ -116,7 +116,7 @@ def main():
         tb = t // p.lanes
         passes = (m + 1) // 2
         rf_end = tb * max(p.r_sweeps, passes)
-        w_bound = tb * passes + p.foe_lat
+        w_bound = p.foe_cycles(t, m)
         w_time = args.w_time
         if w_time == "rand":
             w_time = str(rng.choice(["early", "bound", "rf_end", "any"]))

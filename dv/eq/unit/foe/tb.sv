@@ -189,7 +189,7 @@ module tb;
     idle_inputs();
 
     // P sweeps, which the unit ignores
-    p_start = j_start[j] + RD_LAT + max2(beats * R_SWEEPS, beats * passes + FOE_LAT);
+    p_start = j_start[j] + RD_LAT + max2(beats * R_SWEEPS, foe_cycles(j_t[j], j_m[j]));
     wait_until(p_start);
     for (int sweep = 0; sweep < NTAPS; sweep++) begin
       for (int beat = 0; beat < beats; beat++) begin
@@ -207,7 +207,7 @@ module tb;
       if (next_w >= njobs || !started[next_w]) begin
         fail($sformatf("w %08h with no job waiting for it", w));
       end else begin
-        deadline = j_start[next_w] + (j_t[next_w] / LANES) * ((j_m[next_w] + 1) / 2) + FOE_LAT;
+        deadline = j_start[next_w] + foe_cycles(j_t[next_w], j_m[next_w]);
         checks++;
         if (w !== EST_W'(j_w[next_w])) begin
           wrong++;
@@ -229,7 +229,7 @@ module tb;
           if (cycle - deadline > late_worst) begin
             late_worst = cycle - deadline;
           end
-          $display("LATE %s job %0d (T %0d, M %0d) w in cycle %0d, %0d after x + TB PA + FOE_LAT",
+          $display("LATE %s job %0d (T %0d, M %0d) w in cycle %0d, %0d after its bound",
                    name, next_w, j_t[next_w], j_m[next_w], cycle - j_start[next_w],
                    cycle - deadline);
         end
