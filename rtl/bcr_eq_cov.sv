@@ -461,10 +461,10 @@ module bcr_eq_cov
     @(posedge i_clk) disable iff (!i_rst_n) i_w_valid |-> busy_r && !w_seen_r && !i_job_valid;
   endproperty
 
+  // reads issued in the cycles before a reset are flushed by it
   property p_rd_return;
-    @(posedge i_clk) disable iff (!i_rst_n) i_rd_valid == $past(
-        o_rd_en, RD_LAT
-    );
+    @(posedge i_clk) disable iff (!i_rst_n)
+    ($past(i_rst_n, 1) && $past(i_rst_n, RD_LAT)) |-> i_rd_valid == $past(o_rd_en, RD_LAT);
   endproperty
 
   property p_rd_tag;

@@ -384,7 +384,7 @@ module bcr_eq_regs
     end
   end
 
-  assign o_irq = |(status_r & irq_en_r);
+  assign o_irq = i_rst_n && |(status_r & irq_en_r);
 
   // configuration out
   assign o_cfg.t = t_r;
