@@ -164,3 +164,57 @@ and runs under ``make test``.
      - Every output beat carries its valid-lane count in ``tuser``, and unused
        lanes are zero.
      - top/partial_lanes
+
+Equalizer
+---------
+
+The Bursa-EQ plan was reviewed the same way before its design work. Each row
+below gives the failing case, the change made and the test that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - EQ-DR-01
+     - T = 512, M = 16, K = 7: a 28 x 28 inverse with a reciprocal (table and
+       Newton step) inside the loop from pivot to pivot takes 6 to 9 stages
+       per pivot, about 310 cycles in all, past the 256-beat delay line.
+     - serious
+     - Division-free Gauss-Jordan elimination with each row renormalized by
+       its own shift at every step, so a pivot takes a multiply, a subtract
+       and a shift (3 cycles). The reciprocals of the final pivots follow the
+       loop. The job length ACQ(T, M) and the delay line are derived from
+       these budgets in ``bcr_eq_pkg`` with elaboration checks.
+     - eq/unit/gj/random_1 (result within GJ_LAT), every eq/top test (job
+       start cycles against the model)
+   * - EQ-DR-02
+     - Burst A trains on bank 0. Software switches to bank 1 and rewrites
+       bank 0 while A's job still reads it. One beat in eight of P uses the
+       wrong sequence, the residual still passes and a wrong set is applied
+       and stored for the source.
+     - serious
+     - The burst's bank is copied into its training slot when the burst is
+       admitted, so a later rewrite or switch never reaches a job.
+     - eq/top/bank_switch, eq/unit/ingress/random_1
+   * - EQ-DR-03
+     - One-beat bursts three cycles apart behind a solved burst put up to 86
+       bursts in the 256-beat line, and a queue of whole tap sets (1,344 bits
+       each) would need about 120 kbit or overflow.
+     - serious
+     - Only descriptors are queued. Solved sets wait in a two-entry buffer,
+       and the table write of a new set and the read of a fallback happen
+       when the burst's descriptor is popped, in burst order.
+     - eq/top/one_beat_train, eq/unit/solve/dense_1
+   * - EQ-DR-04
+     - The plan kept Bursa-CR's ``tuser`` and also put a 50-bit record in
+       it. Connected port to port, the record is cut off or Bursa-CR's port
+       must change.
+     - serious
+     - The output ports equal Bursa-CR's input ports. The record leaves on
+       its own sideband with the burst's first beat.
+     - every eq/top test (``o_rec`` on every burst)
