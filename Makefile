@@ -17,15 +17,17 @@ all: ci
 
 ci: lint header model test elab coverage formal mutants
 
-# the C register header against the register map of the specification
+# the C register headers against the register maps of the specifications
 header:
 	python3 dv/regs/check_header.py
+	python3 dv/regs/check_eq_header.py
 
 # the reference models of both blocks against their checks, and the generated
 # sine table against its generator
 model:
 	python3 dv/model/selfcheck.py
 	python3 dv/eq/model/selfcheck.py
+	python3 dv/eq/model/selfcheck_float.py
 	mkdir -p build/model
 	python3 rtl/gen/bcr_sincos_gen.py --out build/model/bcr_sincos_pkg.sv
 	cmp build/model/bcr_sincos_pkg.sv rtl/bcr_sincos_pkg.sv
