@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
 set -euo pipefail
 
-usage="usage: dv/mutants/draw.sh SEED COUNT [TABLE]"
+usage="usage: dv/mutants/draw.sh SEED COUNT [TABLE [UNIT_PATTERN]]"
 seed=${1:?$usage}
 count=${2:?$usage}
 export table=$(realpath "${3:-$(dirname "$0")/table.csv}")
+pattern=${4:-.}
 cd "$(dirname "$0")/../../rtl"
 
 # unit, the test a new row names until one is chosen by hand, and the unit's sources
@@ -16,7 +17,15 @@ bcr_nco unit/nco/random bcr_nco bcr_nco_lut bcr_nco_phase bcr_nco_rot bcr_side_p
 bcr_cpe unit/cpe/mixed bcr_cpe bcr_cordic bcr_cpe_delay bcr_cpe_pow4 bcr_cpe_track bcr_cpe_wsum
 bcr_sync unit/sync/mixed bcr_sync bcr_sync_corr
 bcr_egress unit/egress/random bcr_egress bcr_egress_slots
-bcr_regs top/apb_regs bcr_regs"
+bcr_regs top/apb_regs bcr_regs
+bcr_eq_ingress eq/unit/ingress/random_1 bcr_eq_ingress bcr_eq_ingress_store
+bcr_eq_foe eq/unit/foe/random_1 bcr_eq_foe bcr_eq_foe_term
+bcr_eq_cov eq/unit/cov/random_a bcr_eq_cov bcr_eq_cov_dot bcr_eq_cov_target
+bcr_eq_gj eq/unit/gj/random_1 bcr_eq_gj bcr_eq_gj_row bcr_eq_gj_recip
+bcr_eq_taps eq/unit/taps/random_1 bcr_eq_taps
+bcr_eq_solve eq/unit/solve/mixed_1 bcr_eq_solve bcr_eq_sched bcr_eq_table
+bcr_eq_fir eq/unit/fir/random bcr_eq_fir bcr_eq_fir_lane
+bcr_eq_regs eq/unit/regs/all bcr_eq_regs"
 
 words='state|count|cnt|ptr|addr|index|idx|seq|level|credit|pending|occupancy|slot|sel|valid|ready'
 words+='|en|we|owed|open|busy|full|empty|ev|lanes|wr|rd'
@@ -46,7 +55,7 @@ candidates() {
         for (row in rows) if (index(rows[row], "," FILENAME ",") && index(rows[row], text)) next
         printf "%s\t%s\t%s\t%s\t%d\t%s\n", kind, unit, test, FILENAME, FNR, text
       }' "$table" $(printf '%s.sv ' $modules)
-  done <<<"$units"
+  done < <(grep -E "^($pattern)" <<<"$units")
 }
 
 # operators, each a sed script that changes the first place it finds
