@@ -101,8 +101,8 @@ def edge_jobs(rng, params):
     return jobs
 
 
-def schedule(params, jobs, rng, gap_max):
-    start = FIRST_JOB
+def schedule(params, jobs, rng, gap_max, first):
+    start = first
     for entry in jobs:
         entry["start"] = start
         start += params.acq_cycles(entry["t"], entry["m"]) + int(rng.integers(0, gap_max + 1))
@@ -132,6 +132,7 @@ def main():
     parser.add_argument("--lanes", type=int, default=64)
     parser.add_argument("--m-max", type=int, default=16)
     parser.add_argument("--t-max", type=int, default=512)
+    parser.add_argument("--first", type=int, default=FIRST_JOB, help="cycle of the first job")
     args = parser.parse_args()
 
     params = EqParams(lanes=args.lanes, t_max=args.t_max, m_max=args.m_max)
@@ -142,7 +143,7 @@ def main():
         jobs = random_jobs(rng, params, args.jobs, params.t_max)
     else:
         jobs = random_jobs(rng, params, args.jobs)
-    schedule(params, jobs, rng, 0 if args.kind == "b2b" else 6)
+    schedule(params, jobs, rng, 0 if args.kind == "b2b" else 6, args.first)
     write(args.out, params, jobs)
 
 
