@@ -10,9 +10,7 @@ W_TAP = 12
 TAP_FRAC = 9
 QUAL_MAX = (1 << 16) - 1
 
-# The right half of the working matrix starts at 2^(GJ_W-2) on its diagonal, where the
-# interface specification writes 1. With 1, the first pivot step shifts the inverse down to
-# one or two bits and the taps are noise. The tap shift sw takes the GJ_W-2 bits back.
+# right half of the working matrix at the scale of the left, taken back in the tap shift
 GJ_ONE_SHIFT = GJ_W - 2
 MASK32 = (1 << 32) - 1
 
