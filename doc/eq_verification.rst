@@ -1,0 +1,162 @@
+Bursa-EQ verification
+=====================
+
+Bursa-EQ is checked against one reference model, written from the Bursa-EQ
+interface specification in ``dv/eq/model``. Its bit-accurate stage functions
+(``eqref.py``) give every unit's expected values, and its cycle model
+(``eqmodel.py``) gives every output beat, record, job start and APB response
+of the top-level tests. The model is checked on its own by ``make model``
+against independent computations (float sums, ``numpy.linalg.solve`` for the
+taps, exact division for the reciprocal, noiseless tones for the step, and
+convolution for the filter), and the double-precision model of the same
+algorithm is checked against the known-channel MMSE equalizer on a mild
+channel at 20 dB.
+
+Every test below runs under ``make test`` in both simulators, like the tests
+of Bursa-CR (Verification, CI targets), and prints ``PASS <name> checks=<n>``
+only when it compared n items and found no difference.
+
+Unit testbenches
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - directory under ``dv/eq/unit``
+     - unit
+     - stimulus and checks
+   * - ``ingress`` (with ``l16``, ``k3``, ``k15``, ``m4``)
+     - bcr_eq_ingress
+     - framing errors of every kind, partial last beats, one-beat bursts,
+       short bursts, reset in mid-burst, slot and bank changes, store reads
+       of both slots; every delay-line beat, descriptor, training report
+       (cycle exact), store word and reference. The framing comes from the
+       model. The unit's own report cycles are taken from the
+       microarchitecture's boundary table.
+   * - ``foe`` (with ``l16``, ``m4``)
+     - bcr_eq_foe
+     - jobs with channel offsets, noise, zeros, full scale, offsets near
+       half the baud rate, every M and T, and a job in the first cycle after
+       reset from a random start state; every step w against
+       ``eqref.foe_step`` and its cycle against its bound
+   * - ``cov`` (with ``l16``, ``k3``)
+     - bcr_eq_cov
+     - every R and P value, E_t, the read stream and the pulse cycles
+       against ``eqref``, with w at its earliest and latest cycles
+   * - ``gj``, ``gj/recip``, ``taps`` (with ``k3``)
+     - bcr_eq_gj, bcr_eq_taps
+     - every field of the elimination result, every reciprocal of an 18-bit
+       pivot, and the taps, fit and quality against ``eqref``, with zero,
+       singular, diagonal and full-scale R and threshold edges
+   * - ``solve`` (with ``m4``)
+     - bcr_eq_solve
+     - job starts, drops and slot releases cycle by cycle against
+       ``eqmodel.schedule``, the choice of set, the table and its APB port,
+       reset in mid-traffic. The arithmetic modules are replaced by
+       stand-ins with a programmable latency.
+   * - ``fir`` (with ``l16``, ``k15``)
+     - bcr_eq_fir
+     - every output beat, cycle, ``tuser`` field and record against
+       ``eqref.fir``, bank switches at burst boundaries, saturation
+   * - ``regs`` (with ``k15``)
+     - bcr_eq_regs
+     - every register and field, PSLVERR, W1C, the interrupt, counters and
+       the table handshake, against a register model written from the
+       specification's register table
+
+Top-level tests
+---------------
+
+The top-level testbench (``dv/eq/top``) drives the ports cycle by cycle from
+vectors that the scenario generator writes through the model at build time.
+It compares every output beat, ``tuser`` field and ``tlast`` at its exact
+cycle, every record, every job start (the top's ``job_valid`` and
+``job.seq``), and every APB response. Its own assertions check that output
+bursts are well formed, that idle cycles carry zeros and that the outputs are
+low in reset. The channel generator (``channel.py``) draws each burst's Jones
+matrix, DGD, dispersion, receiver I/Q skew and imbalance, offset, linewidth
+and noise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it exercises
+   * - smoke
+     - a few channel bursts, trained and filtered
+   * - throughput
+     - bursts two idle beats apart, long and short
+   * - short_bursts
+     - bursts shorter than the training, one-beat bursts, bursts between T
+       and T + H symbols
+   * - partial_b2b
+     - partial last beats back to back with another source
+   * - framing
+     - every framing error
+   * - busy_deadline
+     - waiting jobs at the drop rule's cycle and one cycle either side
+   * - fallback
+     - noise and all-zero bursts falling back to the stored set and to the
+       identity set
+   * - stored_reuse
+     - a reliable set written to the table and used by a later fallback of
+       the same source
+   * - apb_table
+     - table reads, writes and invalidations during traffic
+   * - bank_switch
+     - a training-bank switch and a rewrite of the old bank while a job
+       still uses it (EQ-DR-02)
+   * - pol_swap
+     - a channel that swaps X and Y
+   * - offsets
+     - +-3 GHz, +-3.84 GHz and near +-baud/2
+   * - clipped
+     - full-scale clipped samples
+   * - reset_mid
+     - reset in mid-burst, and an APB access and a burst in the first cycle
+       after reset
+   * - one_beat_train
+     - one-beat bursts three cycles apart behind a solved burst (EQ-DR-03)
+   * - apb_regs, counters_irq
+     - every register, illegal values, counters, STATUS, IRQ_EN and the
+       interrupt
+   * - random, random_seed2
+     - long random mixes
+
+The builds ``top_l16``, ``top_k3``, ``top_k15`` (16 lanes, NTAPS 15,
+T_MAX 256), ``top_t256`` and ``top_m4`` run smoke, throughput, short_bursts
+and random at their own parameters. The record is checked on every burst of
+every test (EQ-DR-04).
+
+Mutants
+-------
+
+Rows m31 to m50 of the mutant table (``dv/mutants/table.rst``) are drawn over
+the equalizer's units with ``dv/mutants/draw.sh eq1 20 dv/mutants/table.csv
+bcr_eq_``, half in control lines, and every one is killed by its test
+(``make mutants``). Row m40 survived its first test, so the coarse offset
+testbench gained ``reset_first``, a job in the first cycle after reset from a
+random start state, which kills it.
+
+What is not checked
+-------------------
+
+* No proof covers the equalizer yet, so ``make formal`` runs the proofs of
+  Bursa-CR only.
+* The acquisition latency at T = 512 and M = 16, the accuracy against the
+  double-precision model and the MMSE equalizer, and the robustness figures
+  of the specification's targets are not measured by a test yet. The
+  scheduler's exact job starts are checked, and each unit's result is checked
+  against its bound in the job length.
+* The model lists no ``o_irq`` cycles, so the interrupt is checked at STATUS
+  reads and while IRQ_EN is zero, not cycle by cycle. Reads of a counter or of
+  STATUS within 8 cycles of an event that changes it are not compared,
+  because the specification does not fix the cycle in which the register
+  shows the event.
+* A write with PSTRB other than ``4'hf`` is checked by the register unit
+  testbench only, because the model's APB accesses carry no strobe.
+* The unit-level rules of the ingress testbench other than the framing are
+  taken from the microarchitecture's boundary table, which the unit's own
+  designer applied.
+* The solve testbench checks a table command's acknowledge within 6 cycles
+  and its events within two cycles of the set, not at one cycle.
