@@ -53,8 +53,11 @@ lint-unit:
 # the Verilator builds always carry line, branch and user coverage for make coverage
 COVERAGE ?= 1
 
+# the equalizer's top-level builds take several minutes each on a loaded machine
+BUILD_TIMEOUT ?= 2400
+
 test:
-	python3 tools/run_tests.py --sim $(SIM) --build $(TEST_BUILD) $(if $(filter 1,$(COVERAGE)),--coverage) $(TESTS)
+	python3 tools/run_tests.py --sim $(SIM) --build-timeout $(BUILD_TIMEOUT) --build $(TEST_BUILD) $(if $(filter 1,$(COVERAGE)),--coverage) $(TESTS)
 
 # coverage of rtl/ and the cover points from the coverage.dat of every Verilator test
 coverage:
