@@ -196,13 +196,15 @@ def main():
     print(f"{'total':34} {totals[0]:5}/{totals[1]:<5} {line_percent:5.1f}% "
           f"{totals[2]:5}/{totals[3]:<5} {branch_percent:5.1f}%")
 
-    # a package holds no point, and a module without one was never built by a test
+    # a package or a module of instances and continuous assignments holds no point, and any
+    # other module without one was never built by a test
     unbuilt = []
     for path in sorted((ROOT / args.rtl).glob("*.sv")):
         name = path.relative_to(ROOT).as_posix()
         if name in files:
             continue
-        if re.search(r"^\s*module\b", path.read_text(), re.MULTILINE):
+        text = path.read_text()
+        if re.search(r"^\s*module\b", text, re.MULTILINE) and re.search(r"\balways", text):
             unbuilt.append(name)
         else:
             print(f"no coverage point: {name}")
