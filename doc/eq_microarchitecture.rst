@@ -100,3 +100,114 @@ from sweep g. Once the RF sweeps are done and w is known, bcr_eq_cov reads K
 sweeps with tag kind P and takes P correlations 16g to 16g+15, in the order
 of ``p_index``, from sweep g, together with the target of each beat from its
 own NCO.
+
+Units
+-----
+
+bcr_eq_ingress
+^^^^^^^^^^^^^^
+
+The input register and the framing are the shared ``bcr_framer``, which
+Bursa-CR's bcr_ingress uses too. The first beat of an accepted burst takes the
+lower free slot in the cycle after it reaches the port, and in the same cycle
+the burst's settings and its training bank are copied into the slot
+(``bcr_eq_ingress_store``: two snapshots of T_MAX reference symbols in flops
+and a training store of 2 TB_MAX beats in ``bcr_ram_1r1w``). The store has no
+write-to-read bypass, so a beat is read only after it has been written, which
+the earliest job start of c + TB + 3 leaves room for. The beat after the
+training is in the input register while the training's last beat is held, so
+the training report knows whether the burst reaches T + H symbols. The delay
+line is the shared ``bcr_delay_line`` with a bank depth of 256, one macro
+depth at production, and the sideband waits one cycle so that a truncation,
+known one cycle late, lands on the burst's last kept beat.
+
+bcr_eq_foe
+^^^^^^^^^^
+
+The lag sums take five stages: the input register with the current and the
+previous beat, the lag select with conj(delta) r formed by adds and shifts
+(lanes with k - m < 0 masked), the per-lane products summed over both
+polarizations, the shared carry-save tree over the lanes (``bcr_xcorr_csa``)
+and the accumulator with one carry-propagate add (``bcr_xcorr_acc``). Each
+finished lag pair waits in a small flop RAM for the shared lag solver of
+Bursa-CR (``bcr_solve_pass``, with the step shift of 24 as a parameter), which
+takes a pass at most every 6 cycles. That pace sets the step's time at short
+trainings, as the job length states.
+
+bcr_eq_cov
+^^^^^^^^^^
+
+The engine has 16 correlation slots of LANES radix-4 Booth products each,
+reduced in three stages with the shared tree and accumulator of Bursa-CR's
+correlator, and a separate tree of 2 LANES squares for E_t. Each slot selects
+its operands from the current beat and the beats before and after it. The
+target of each beat comes from ``bcr_nco_phase`` and one ``bcr_nco_lut`` per
+lane, four cycles after its read, in time for the multiply stage. The reads of
+a job start in its start cycle, and the P sweeps start in the cycle in which
+both the RF sweeps have ended and w has arrived, so R and P come out at the
+last cycle their bounds allow.
+
+bcr_eq_gj
+^^^^^^^^^
+
+The correlations are registered, the diagonal load is added and the global
+shift sh0 is found, and the pivot loop starts in the third cycle. The matrix
+is kept in place, DIM x DIM plus one diagonal entry per row, and turned by one
+row and one column at each pivot so that the pivot always sits at (0, 0) and
+no wide multiplexer is needed. A pivot takes three cycles: the two products of
+every entry, taken in halves of the shared factor, then the subtract with the
+row's magnitude OR, then the leading-sign shift and the write back. The pivot
+and each row's pivot-column entry have eight copies to cut the multiplier
+fan-out. The reciprocals of the final pivots come from a 256-entry seed
+table, one Newton step and a remainder check that makes the result the exact
+floor, nine stages per row after the loop. At K = 7 the result is ready 97
+cycles after the correlations, against GJ_LAT = 98.
+
+bcr_eq_taps
+^^^^^^^^^^^
+
+S is formed four output columns a cycle (eight above K = 8), with P taken in
+halves and every product at most 18 x 18 bits. S q_i is taken from three
+18-bit chunks of S, then shifted, rounded and saturated. F is summed by a
+four-input tree over the halves of P, the fit is decided by one product
+compare, and the quality by a radix-4 restoring divider. The result is ready
+33 cycles after the start at K = 7, within W_LAT.
+
+bcr_eq_solve
+^^^^^^^^^^^^
+
+bcr_eq_sched keeps the two slots and the engine. The job length ACQ(T, M) is
+read from a table of every legal T and M that ``acq_cycles`` fills at
+elaboration, so no arithmetic is done on it in hardware, and the deadline rule
+compares the age ``now - t_first`` with the limit. bcr_eq_table keeps the
+descriptor queue in ``bcr_ram_1r1w``, with the short and ran flags of each
+burst in flops indexed by its sequence number, the two-entry buffer of solved
+sets, matched by sequence number, and the tap table in ``bcr_ram_1p`` with its
+valid bits in flops. The set of a burst is chosen at c + EQ_DELAY_LIMIT, the
+table is written or read in that cycle, and the set leaves two cycles later.
+An APB table command takes the port in the first cycle the hardware leaves
+free and is acknowledged in the next.
+
+bcr_eq_fir
+^^^^^^^^^^
+
+The first stage registers the beat from the delay line. The second builds the
+window of the beat with H symbols of the previous beat and H of the next, zero
+outside the burst, and registers the taps of the beat's bank for each group
+of 16 lanes. Each lane then forms its four sums of 4K products and the
+rounding half as one sum of products, which synthesis builds as one
+carry-save tree with a single carry-propagate add, and registers it. The last
+stage shifts, saturates and masks the lanes past the count. A set arrives two
+cycles ahead of its burst, waits in the idle bank and takes over at the
+burst's first beat, while the previous burst's last beat still reads the old
+bank.
+
+bcr_eq_regs
+^^^^^^^^^^^
+
+The APB side follows Bursa-CR's bcr_regs. Writes to the configuration and
+the training memory pass through one pipeline register, so bcr_eq_ingress,
+which samples them in the cycle after a first beat, sees exactly the writes
+that completed before that beat. A TBL_CMD write holds ``o_pready`` low until
+the table acknowledges it, and a read command loads the window from the
+acknowledge.
