@@ -106,12 +106,10 @@ package bcr_eq_pkg;
   // job length for training T and M lags, the engine is busy for exactly this long
   function automatic int acq_cycles(input int t, input int m);
     int tb;
-    int passes;
     int gj_path;
     int p_start;
     int p_path;
     tb = t / LANES;
-    passes = ceil_div(m, 2);
     gj_path = tb * R_SWEEPS + R_LAT + GJ_LAT;
     p_start = max2(tb * R_SWEEPS, foe_cycles(t, m));
     p_path = p_start + tb * P_SWEEPS + P_LAT;

@@ -251,7 +251,7 @@ module bcr_eq_sched
 
   property p_train_once;
     @(posedge i_clk) disable iff (!i_rst_n)
-    train_hit |-> !eligible_r[i_train.slot];
+    train_hit |-> !eligible_r[i_train.slot] && (!i_train.short_train || i_train.short_len);
   endproperty
 
   property p_one_job;
