@@ -50,7 +50,7 @@ burst's first beat is at the input port, and its timestamp is the value of
      - ingress, solve
      - one per accepted burst, admitted or not: in cycle c + TB + 2 when the burst holds T
        symbols (with ``short_len`` set when it holds fewer than T + H), or
-       in cycle L + 3 with ``short_train`` set when the burst's last beat at
+       in cycle L + 3 with ``short_train`` and ``short_len`` set when the burst's last beat at
        the port, in cycle L, left it with fewer than T symbols
    * - ``job``
      - solve, foe and cov

@@ -167,7 +167,7 @@ def simulate(p, bursts, resets, train_all):
             if b.length >= b.t:
                 train = (b.c + tb + 2, [b.seq, plan["slot"] or 0, int(b.length < b.t + p.half), 0])
             else:
-                train = (b.last + 3, [b.seq, plan["slot"] or 0, 0, 1])
+                train = (b.last + 3, [b.seq, plan["slot"] or 0, 1, 1])
             if before_cut(b, train[0]):
                 events.append((train[0], "T", train[1]))
         b.ran = before_cut(b, plan["start"]) and before_cut(b, plan["decided"])
