@@ -138,11 +138,107 @@ bcr_eq_``, half in control lines, and every one is killed by its test
 testbench gained ``reset_first``, a job in the first cycle after reset from a
 random start state, which kills it.
 
+Formal proof
+------------
+
+``formal/eq_ingress/eq_ingress.sby`` proves bcr_eq_ingress at 8 lanes,
+NTAPS 3, T_MAX 64 and M_MAX 4, with DELAY set to 6 so that a beat leaves the
+delay line 6 cycles after the input port (a 4-word line in one bank). The
+RAMs are the flop model of ``bcr_ram_1r1w`` that the Bursa-CR ingress proof
+uses. The training store is replaced by a stand-in without storage that
+keeps the range check on training writes. Its read side drives only outputs
+that the proof does not check, and the store's own checks are named
+properties that the proof reader does not accept. The proof starts in reset,
+T takes every legal value (only 64 at T_MAX 64, so TB is 8) and every other
+input is free.
+
+The checker ``bcr_eq_ingress_sva`` models the framing at the input port from
+the specification and compares the outputs with it in every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - assertions
+   * - every kept beat leaves the delay line once, DELAY cycles after the
+       port, with its data and in order, and nothing else leaves it
+     - ``a_line_valid``, ``a_line_data``
+   * - first, last, lane count, truncation, source and sequence number of
+       every delay-line beat are those of its own burst
+     - ``a_line_side``
+   * - one descriptor per accepted start, in cycle c + 2, with its timestamp,
+       settings, source, sequence number, admission and slot
+     - ``a_desc_valid``, ``a_desc``
+   * - accepted starts are 3 or more cycles apart
+     - ``a_desc_spacing``
+   * - exactly one training report per accepted burst, in the cycle of the
+       microarchitecture's boundary table, with ``short_len``,
+       ``short_train``, the sequence number and, for an admitted burst, the
+       slot
+     - ``a_train_valid``, ``a_train``, ``a_train_slot``, ``a_train_owed``,
+       ``a_train_before_next``
+
+The same checker is bound into bcr_eq_ingress in every build of the ingress
+unit testbench, where it runs at the production delay and at each build's
+parameters in both simulators.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - mode
+     - depth
+     - engine
+     - set
+     - seconds
+   * - lanes8_ci
+     - bmc
+     - 18
+     - abc bmc3
+     - ``make formal``
+     - 91
+   * - cover8
+     - cover
+     - 16
+     - smtbmc yices
+     - ``make formal``
+     - 8
+   * - lanes8
+     - bmc
+     - 24
+     - abc bmc3
+     - ``make formal-full``
+     - 180
+
+The lanes8_ci and cover8 times were measured by ``formal/run.sh ci`` with
+``FORMAL_JOBS=1``, and the lanes8 time by running that task alone. Every task
+passed. The cover task reaches a full training report with and without
+``short_len``, a report cut short, a truncated line beat, the second burst's
+first beat on the line and a burst that is not admitted.
+
+Four copies of bcr_eq_ingress, each with one deliberate test bug, failed the
+bounded check within 16 or 18 cycles: a report on every training beat, the
+running sequence number on the line, a start spacing of 2, and line data
+taken from the input register. A copy of the checker with the training
+report expected one cycle early failed the ingress unit test ``directed`` in
+both simulators.
+
+The proof does not cover:
+
+* Sequences longer than the bound. Cycle 0 is in reset, so a beat checked at
+  the delay-line output entered the port by cycle 11 in lanes8_ci and by
+  cycle 17 in lanes8, which is room for one full training of 8 beats and a
+  few short bursts. The sequence-number wrap and the production delay are
+  checked only in simulation.
+* The training store's contents, its reads and the reference snapshots, the
+  events and ``o_now``.
+* Other lane counts, NTAPS values and training lengths.
+
 What is not checked
 -------------------
 
-* No proof covers the equalizer yet, so ``make formal`` runs the proofs of
-  Bursa-CR only.
+* Of the equalizer, only bcr_eq_ingress has a proof, and only within the
+  limits listed under Formal proof.
 * The acquisition latency at T = 512 and M = 16, the accuracy against the
   double-precision model and the MMSE equalizer, and the robustness figures
   of the specification's targets are not measured by a test yet. The

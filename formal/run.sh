@@ -17,6 +17,8 @@ ci_runs=(
   ". formal/ingress/delay_line.sby banks9"
   ". formal/ingress/ingress.sby lanes8_ci"
   ". formal/ingress/ingress.sby cover8"
+  ". formal/eq_ingress/eq_ingress.sby lanes8_ci"
+  ". formal/eq_ingress/eq_ingress.sby cover8"
   ". formal/nco/nco_continuity.sby lanes8"
   ". formal/nco/nco_continuity.sby cover8"
   "formal/xcorr xcorr.sby lag_prod"

@@ -6,3 +6,5 @@ rtl/bcr_delay_line.sv
 rtl/bcr_framer.sv
 -f rtl/bcr_eq_ingress.f
 dv/eq/unit/ingress/tb.sv
+formal/eq_ingress/eq_ingress_sva.sv
+formal/eq_ingress/eq_ingress_bind.sv
