@@ -99,6 +99,10 @@ def run_test(test, sim, args, leader):
                           time.monotonic() + args.build_timeout, env)
             args.builds[test["directory"]] = outcome and (
                 f"verilator build {outcome}, see {os.path.relpath(build_log)}")
+            # the precompiled headers and objects are some hundreds of megabytes per build and
+            # are not read again once the executable is linked (a full run filled the disk)
+            for stale in [*obj.glob("*.gch"), *obj.glob("*.o"), *obj.glob("*.a")]:
+                stale.unlink(missing_ok=True)
             args.ready["verilator", test["directory"]].set()
         if failure := args.builds.get(test["directory"], "no verilator build"):
             return failure, 0
