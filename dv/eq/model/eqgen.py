@@ -48,6 +48,7 @@ class Scenario:
         self.m = p.eq_m_reset
         self.starts = []
         self.resets = []
+        self.truth = {}
 
     # derived timing
     def tb(self, t=None):
@@ -693,6 +694,57 @@ def case_random(s, bursts=20):
     s.final_reads()
 
 
+# accuracy: channel bursts far enough apart that each finds the engine idle, with the truth
+# that the SNR report needs written beside the vectors
+
+ACC_M = 16
+ACC_PAYLOAD = 2048
+ACC_BURSTS = 200
+
+
+def accuracy(s, snr, t=256, bursts=ACC_BURSTS):
+    p = s.p
+    cycle = s.prologue()
+    cycle = s.set_train(cycle, t, ACC_M) + 2
+    nibbles = s.banks[0][:t]
+    received, carrier, symbols, responses, sigmas = [], [], [], [], []
+    sources = np.arange(bursts) % 256
+    for index in range(bursts):
+        x, truth = s.channel.burst(nibbles, ACC_PAYLOAD, snr_db=snr)
+        s.burst(cycle, x, int(sources[index]))
+        cycle += s.solo()
+        received.append(x.astype(np.int16))
+        carrier.append(truth["theta"])
+        symbols.append(np.stack([truth["symbols"].real, truth["symbols"].imag], 1).astype(np.int8))
+        responses.append(truth["draw"].response())
+        sigmas.append(truth["sigma"])
+    s.final_reads()
+    s.truth = dict(snr=snr, t=t, m=ACC_M, payload=ACC_PAYLOAD, lanes=p.lanes, ntaps=p.ntaps,
+                   nibbles=nibbles, received=np.stack(received), theta=np.stack(carrier),
+                   symbols=np.stack(symbols), response=np.stack(responses),
+                   sigma=np.array(sigmas), sources=sources)
+
+
+def case_acc_snr8(s):
+    accuracy(s, 8.0)
+
+
+def case_acc_snr12(s):
+    accuracy(s, 12.0)
+
+
+def case_acc_snr16(s):
+    accuracy(s, 16.0)
+
+
+def case_acc_t128(s):
+    accuracy(s, 12.0, t=128)
+
+
+def case_acc_t512(s):
+    accuracy(s, 12.0, t=512)
+
+
 CASES = {name[5:]: fn for name, fn in globals().items() if name.startswith("case_")}
 
 
@@ -711,6 +763,8 @@ def main():
     scenario = Scenario(p, args.seed, args.case)
     CASES[args.case](scenario)
     model = scenario.write_out(args.out)
+    if scenario.truth:
+        np.savez_compressed(Path(args.out) / "truth.npz", **scenario.truth)
     kinds = [0, 0, 0]
     reasons = [0, 0, 0, 0]
     for burst in model.bursts:

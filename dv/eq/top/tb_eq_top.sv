@@ -171,6 +171,10 @@ module tb;
   int apb_wait = 0;
   int apb_count = 0;
 
+  // output beats and records written out with +dump
+  int dump_out_fd = 0;
+  int dump_rec_fd = 0;
+
   // file reading
   function automatic void setup_fail(input string msg);
     $display("FAIL %s %s", name, msg);
@@ -640,9 +644,19 @@ module tb;
     apb_wait = 0;
   endfunction
 
+  function automatic void dump_outputs();
+    if (dump_out_fd != 0 && m_tvalid !== 1'b0) begin
+      $fwrite(dump_out_fd, "%0d %b %h %h\n", cycle, m_tlast, m_tuser, m_tdata);
+    end
+    if (dump_rec_fd != 0 && rec_valid !== 1'b0) begin
+      $fwrite(dump_rec_fd, "%0d %h\n", cycle, rec);
+    end
+  endfunction
+
   // one clock edge: check the cycle that ends, then drive the next one
   function automatic void edge_work();
     if (cycle >= 0) begin
+      dump_outputs();
       check_out();
       check_rec();
       check_job();
@@ -702,6 +716,13 @@ module tb;
     end
     void'($value$plusargs("max_errors=%d", tb_eq_pkg::max_errors));
     irq_exact = $test$plusargs("irq_exact");
+    if ($test$plusargs("dump")) begin
+      dump_out_fd = $fopen({build, "/out_dump.txt"}, "w");
+      dump_rec_fd = $fopen({build, "/rec_dump.txt"}, "w");
+      if (dump_out_fd == 0 || dump_rec_fd == 0) begin
+        setup_fail($sformatf("cannot write the dump files in %s", build));
+      end
+    end
 
     cycles = 0;
     read_cycles();
@@ -746,6 +767,10 @@ module tb;
                irq_rule_count);
     end
 
+    if (dump_out_fd != 0) begin
+      $fclose(dump_out_fd);
+      $fclose(dump_rec_fd);
+    end
     if (tb_eq_pkg::errors == 0 && tb_eq_pkg::checks > 0) begin
       $display("PASS %s checks=%0d", name, tb_eq_pkg::checks);
       $finish;
