@@ -1,0 +1,612 @@
+module tb;
+  import bcr_pkg::*;
+  import bcr_eq_pkg::*;
+
+  localparam int RESET_CYCLES = 4;
+  localparam int CYCLES_MAX = 1_000_000;
+  localparam int TAIL = 64;
+  localparam int BURSTS_MAX = 64;
+  localparam int SYM_PAIR_W = 2 * SYM_W;
+  localparam int RAW_W = $bits(tuser_out_raw_t);
+  localparam real BAUD = 30.72e9;
+  localparam real STEP_UNIT = 4294967296.0;
+
+  logic clk = 0;
+  logic rst_n = 0;
+
+  // equalizer input
+  logic eq_tvalid = 0;
+  logic [BEAT_W-1:0] eq_tdata = '0;
+  logic [TUSER_IN_W-1:0] eq_tuser = '0;
+  logic eq_tlast = 0;
+
+  // equalizer output, the carrier recovery input
+  logic link_tvalid;
+  logic [BEAT_W-1:0] link_tdata;
+  logic [TUSER_IN_W-1:0] link_tuser;
+  logic link_tlast;
+  logic eq_rec_valid;
+  logic [EQ_REC_W-1:0] eq_rec;
+
+  // carrier recovery output
+  logic cr_tvalid;
+  logic cr_tready = 1;
+  logic [BEAT_W-1:0] cr_tdata;
+  logic [TUSER_OUT_W-1:0] cr_tuser;
+  logic cr_tlast;
+
+  // apb of both blocks
+  logic eq_psel, eq_penable, eq_pwrite, eq_pready, eq_pslverr, eq_irq;
+  logic [11:0] eq_paddr;
+  logic [31:0] eq_pwdata, eq_prdata;
+  logic [3:0] eq_pstrb;
+  logic [2:0] eq_pprot;
+  logic cr_psel, cr_penable, cr_pwrite, cr_pready, cr_pslverr, cr_irq;
+  logic [11:0] cr_paddr;
+  logic [31:0] cr_pwdata, cr_prdata;
+  logic [3:0] cr_pstrb;
+  logic [2:0] cr_pprot;
+  int eq_apb_count, cr_apb_count, eq_apb_left, cr_apb_left;
+  bit eq_apb_busy, cr_apb_busy;
+
+  bcr_eq_top u_eq (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_s_tvalid (eq_tvalid),
+      .i_s_tdata  (eq_tdata),
+      .i_s_tuser  (eq_tuser),
+      .i_s_tlast  (eq_tlast),
+      .o_m_tvalid (link_tvalid),
+      .o_m_tdata  (link_tdata),
+      .o_m_tuser  (link_tuser),
+      .o_m_tlast  (link_tlast),
+      .o_rec_valid(eq_rec_valid),
+      .o_rec      (eq_rec),
+      .i_psel     (eq_psel),
+      .i_penable  (eq_penable),
+      .i_pwrite   (eq_pwrite),
+      .i_paddr    (eq_paddr),
+      .i_pwdata   (eq_pwdata),
+      .i_pstrb    (eq_pstrb),
+      .i_pprot    (eq_pprot),
+      .o_pready   (eq_pready),
+      .o_prdata   (eq_prdata),
+      .o_pslverr  (eq_pslverr),
+      .o_irq      (eq_irq)
+  );
+
+  bcr_top u_cr (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_s_tvalid(link_tvalid),
+      .i_s_tdata (link_tdata),
+      .i_s_tuser (link_tuser),
+      .i_s_tlast (link_tlast),
+      .o_m_tvalid(cr_tvalid),
+      .i_m_tready(cr_tready),
+      .o_m_tdata (cr_tdata),
+      .o_m_tuser (cr_tuser),
+      .o_m_tlast (cr_tlast),
+      .i_psel    (cr_psel),
+      .i_penable (cr_penable),
+      .i_pwrite  (cr_pwrite),
+      .i_paddr   (cr_paddr),
+      .i_pwdata  (cr_pwdata),
+      .i_pstrb   (cr_pstrb),
+      .i_pprot   (cr_pprot),
+      .o_pready  (cr_pready),
+      .o_prdata  (cr_prdata),
+      .o_pslverr (cr_pslverr),
+      .o_irq     (cr_irq)
+  );
+
+  tb_eq_port_checks u_eq_checks (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .o_m_tvalid (link_tvalid),
+      .o_m_tdata  (link_tdata),
+      .o_m_tuser  (link_tuser),
+      .o_m_tlast  (link_tlast),
+      .o_rec_valid(eq_rec_valid),
+      .o_rec      (eq_rec),
+      .i_psel     (eq_psel),
+      .i_penable  (eq_penable),
+      .i_pwrite   (eq_pwrite),
+      .o_pready   (eq_pready),
+      .o_prdata   (eq_prdata),
+      .o_pslverr  (eq_pslverr),
+      .o_irq      (eq_irq)
+  );
+
+  tb_port_checks u_cr_checks (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_s_tvalid(link_tvalid),
+      .i_s_tdata (link_tdata),
+      .i_s_tuser (link_tuser),
+      .i_s_tlast (link_tlast),
+      .o_m_tvalid(cr_tvalid),
+      .i_m_tready(cr_tready),
+      .o_m_tdata (cr_tdata),
+      .o_m_tuser (cr_tuser),
+      .o_m_tlast (cr_tlast),
+      .i_psel    (cr_psel),
+      .i_penable (cr_penable),
+      .i_pwrite  (cr_pwrite),
+      .i_paddr   (cr_paddr),
+      .i_pwdata  (cr_pwdata),
+      .i_pstrb   (cr_pstrb),
+      .i_pprot   (cr_pprot),
+      .o_pready  (cr_pready),
+      .o_prdata  (cr_prdata),
+      .o_pslverr (cr_pslverr),
+      .o_irq     (cr_irq)
+  );
+
+  // tap table commands wait up to six cycles, source table accesses while the table is busy
+  tb_chain_apb #(
+      .FILE       ("eq/apb.txt"),
+      .CR         (0),
+      .RESET_CYCLES(RESET_CYCLES),
+      .TABLE_FIRST(12'h080),
+      .TABLE_LAST (12'h080),
+      .TABLE_WAIT (6)
+  ) u_eq_apb (
+      .i_clk    (clk),
+      .o_psel   (eq_psel),
+      .o_penable(eq_penable),
+      .o_pwrite (eq_pwrite),
+      .o_paddr  (eq_paddr),
+      .o_pwdata (eq_pwdata),
+      .o_pstrb  (eq_pstrb),
+      .o_pprot  (eq_pprot),
+      .i_pready (eq_pready),
+      .i_prdata (eq_prdata),
+      .i_pslverr(eq_pslverr),
+      .o_count  (eq_apb_count),
+      .o_busy   (eq_apb_busy),
+      .o_left   (eq_apb_left)
+  );
+
+  tb_chain_apb #(
+      .FILE       ("cr/apb.txt"),
+      .CR         (1),
+      .RESET_CYCLES(RESET_CYCLES),
+      .TABLE_FIRST(12'h400),
+      .TABLE_LAST (12'h7fc),
+      .TABLE_WAIT (TAIL)
+  ) u_cr_apb (
+      .i_clk    (clk),
+      .o_psel   (cr_psel),
+      .o_penable(cr_penable),
+      .o_pwrite (cr_pwrite),
+      .o_paddr  (cr_paddr),
+      .o_pwdata (cr_pwdata),
+      .o_pstrb  (cr_pstrb),
+      .o_pprot  (cr_pprot),
+      .i_pready (cr_pready),
+      .i_prdata (cr_prdata),
+      .i_pslverr(cr_pslverr),
+      .o_count  (cr_apb_count),
+      .o_busy   (cr_apb_busy),
+      .o_left   (cr_apb_left)
+  );
+
+  always #1 clk = ~clk;
+
+  string name;
+  string build;
+  int cycles = 0;
+  int cycle = -RESET_CYCLES;
+  bit stopped = 0;
+
+  int stim_fd;
+  int stim_line = 0;
+  bit stim_done = 0;
+
+  // equalizer beats and records, at their cycles
+  int eq_out_fd;
+  int eq_out_line = 0;
+  bit eq_out_more = 0;
+  int eq_out_cycle;
+  bit eq_out_last;
+  logic [TUSER_IN_W-1:0] eq_out_user;
+  logic [BEAT_W-1:0] eq_out_data;
+  int eq_out_count = 0;
+
+  int eq_rec_fd;
+  int eq_rec_line = 0;
+  bit eq_rec_more = 0;
+  int eq_rec_cycle;
+  logic [EQ_REC_W-1:0] eq_rec_value;
+  int eq_rec_count = 0;
+
+  // carrier recovery beats in order, each with the sent symbols that it is scored against
+  int cr_out_fd;
+  int cr_out_line = 0;
+  bit cr_out_more = 0;
+  bit cr_out_last;
+  logic [TUSER_OUT_W-1:0] cr_out_user;
+  logic [BEAT_W-1:0] cr_out_data;
+  logic [BEAT_W-1:0] cr_sent;
+  int cr_out_count = 0;
+
+  // bursts in order: seq, src, first beat at the carrier recovery input, limit of its first
+  // output beat, true step in 2^-32 turn per symbol
+  int burst_count = 0;
+  int burst_seq[BURSTS_MAX];
+  int burst_src[BURSTS_MAX];
+  int burst_in[BURSTS_MAX];
+  int burst_limit[BURSTS_MAX];
+  real burst_step[BURSTS_MAX];
+  int cr_burst = 0;
+  int burst_symbols = 0;
+  int burst_errors = 0;
+  int symbols_total = 0;
+  int errors_total = 0;
+  real error_square = 0.0;
+  int estimated = 0;
+
+  function automatic void setup_fail(input string msg);
+    $display("FAIL %s %s", name, msg);
+    $fatal(1, "testbench setup failed");
+  endfunction
+
+  function automatic int open_read(input string file);
+    int fd;
+    fd = $fopen({build, "/", file}, "r");
+    if (fd == 0) setup_fail($sformatf("cannot open %s/%s", build, file));
+    return fd;
+  endfunction
+
+  // next line with text, zero at the end of the file
+  function automatic bit next_line(input int fd, inout int line_no, output string line);
+    forever begin
+      line = "";
+      if ($fgets(line, fd) == 0) return 0;
+      line_no++;
+      if (line.len() > 1 && line.getc(0) != "#") return 1;
+    end
+  endfunction
+
+  function automatic void read_cycles();
+    int fd;
+    int line_no;
+    string line;
+    fd = open_read("cycles.txt");
+    line_no = 0;
+    if (!next_line(fd, line_no, line) || $sscanf(line, "%d", cycles) != 1
+        || cycles < 1 || cycles > CYCLES_MAX) begin
+      setup_fail("cycles.txt cannot be read");
+    end
+    $fclose(fd);
+  endfunction
+
+  function automatic void read_bursts();
+    int fd;
+    int line_no;
+    string line;
+    fd = open_read("cr/bursts.txt");
+    line_no = 0;
+    while (next_line(fd, line_no, line)) begin
+      if (burst_count >= BURSTS_MAX || $sscanf(line, "%d %d %d %d %f", burst_seq[burst_count],
+          burst_src[burst_count], burst_in[burst_count], burst_limit[burst_count],
+          burst_step[burst_count]) != 5) begin
+        setup_fail($sformatf("cr/bursts.txt line %0d cannot be read", line_no));
+      end
+      burst_count++;
+    end
+    $fclose(fd);
+    if (burst_count == 0) setup_fail("cr/bursts.txt lists no burst");
+  endfunction
+
+  function automatic void next_eq_out();
+    string line;
+    int prev;
+    prev = eq_out_more ? eq_out_cycle : -1;
+    eq_out_more = next_line(eq_out_fd, eq_out_line, line);
+    if (!eq_out_more) return;
+    if ($sscanf(line, "%d %d %h %h", eq_out_cycle, eq_out_last, eq_out_user, eq_out_data) != 4
+        || eq_out_cycle <= prev) begin
+      setup_fail($sformatf("eq/exp_out.txt line %0d cannot be read", eq_out_line));
+    end
+  endfunction
+
+  function automatic void next_eq_rec();
+    string line;
+    int prev;
+    prev = eq_rec_more ? eq_rec_cycle : -1;
+    eq_rec_more = next_line(eq_rec_fd, eq_rec_line, line);
+    if (!eq_rec_more) return;
+    if ($sscanf(line, "%d %h", eq_rec_cycle, eq_rec_value) != 2 || eq_rec_cycle <= prev) begin
+      setup_fail($sformatf("eq/exp_rec.txt line %0d cannot be read", eq_rec_line));
+    end
+  endfunction
+
+  function automatic void next_cr_out();
+    string line;
+    cr_out_more = next_line(cr_out_fd, cr_out_line, line);
+    if (!cr_out_more) return;
+    if ($sscanf(line, "%d %h %h %h", cr_out_last, cr_out_user, cr_out_data, cr_sent) != 4) begin
+      setup_fail($sformatf("cr/exp_out.txt line %0d cannot be read", cr_out_line));
+    end
+  endfunction
+
+  // equalizer input of the coming cycle
+  function automatic void drive_stim();
+    string line;
+    int rst_bit;
+    int valid_bit;
+    int last_bit;
+    logic [TUSER_IN_W-1:0] user;
+    logic [BEAT_W-1:0] data;
+    if (cycle < 0) begin
+      rst_n <= 1'b0;
+      return;
+    end
+    if (!stim_done && (cycle >= cycles || !next_line(stim_fd, stim_line, line))) begin
+      stim_done = 1;
+    end
+    if (stim_done) begin
+      rst_n <= 1'b1;
+      eq_tvalid <= 1'b0;
+      eq_tlast <= 1'b0;
+      eq_tuser <= '0;
+      eq_tdata <= '0;
+      return;
+    end
+    if ($sscanf(line, "%d %d %d %h %h", rst_bit, valid_bit, last_bit, user, data) != 5) begin
+      setup_fail($sformatf("eq/stim.txt line %0d cannot be read", stim_line));
+    end
+    rst_n <= rst_bit != 0;
+    eq_tvalid <= valid_bit != 0;
+    eq_tlast <= last_bit != 0;
+    eq_tuser <= user;
+    eq_tdata <= data;
+  endfunction
+
+  function automatic int symbol_diffs(input logic [BEAT_W-1:0] got, input logic [BEAT_W-1:0] want,
+                                      input string where);
+    int diffs;
+    diffs = 0;
+    for (int i = 0; i < 2 * LANES; i++) begin
+      logic [SYM_PAIR_W-1:0] got_sym;
+      logic [SYM_PAIR_W-1:0] want_sym;
+      got_sym  = got[i*SYM_PAIR_W+:SYM_PAIR_W];
+      want_sym = want[i*SYM_PAIR_W+:SYM_PAIR_W];
+      if (got_sym !== want_sym) begin
+        if (diffs < 4) begin
+          $display("  %s: %s lane %0d got (%0d,%0d) expected (%0d,%0d)", where,
+                   (i < LANES) ? "x" : "y", i % LANES, $signed(got_sym[SYM_W-1:0]),
+                   $signed(got_sym[SYM_PAIR_W-1:SYM_W]), $signed(want_sym[SYM_W-1:0]),
+                   $signed(want_sym[SYM_PAIR_W-1:SYM_W]));
+        end
+        diffs++;
+      end
+    end
+    return diffs;
+  endfunction
+
+  // equalizer output against its cycle model
+  function automatic void check_eq_out();
+    string where;
+    int diffs;
+    if (eq_out_more && eq_out_cycle == cycle) begin
+      where = $sformatf("cycle %0d eq/exp_out.txt line %0d", cycle, eq_out_line);
+      tb_eq_pkg::count();
+      eq_out_count++;
+      if (link_tvalid !== 1'b1) begin
+        tb_eq_pkg::error($sformatf("%s: no equalizer output beat", where));
+      end else begin
+        if (link_tlast !== eq_out_last || link_tuser !== eq_out_user) begin
+          tb_eq_pkg::error($sformatf("%s: tlast %b tuser 0x%04h, expected tlast %b tuser 0x%04h",
+                                     where, link_tlast, link_tuser, eq_out_last, eq_out_user));
+        end
+        if (link_tdata !== eq_out_data) begin
+          diffs = symbol_diffs(link_tdata, eq_out_data, where);
+          tb_eq_pkg::error($sformatf("%s: tdata differs in %0d of %0d symbols", where, diffs,
+                                     2 * LANES));
+        end
+      end
+      next_eq_out();
+    end else if (link_tvalid !== 1'b0) begin
+      tb_eq_pkg::error($sformatf("cycle %0d: unexpected equalizer output beat", cycle));
+    end
+  endfunction
+
+  function automatic void check_eq_rec();
+    if (eq_rec_more && eq_rec_cycle == cycle) begin
+      tb_eq_pkg::count();
+      eq_rec_count++;
+      if (eq_rec_valid !== 1'b1 || eq_rec !== eq_rec_value) begin
+        tb_eq_pkg::error($sformatf("cycle %0d eq/exp_rec.txt line %0d: o_rec_valid %b record 0x%h, expected 0x%h",
+                                   cycle, eq_rec_line, eq_rec_valid, eq_rec, eq_rec_value));
+      end
+      next_eq_rec();
+    end else if (eq_rec_valid !== 1'b0) begin
+      tb_eq_pkg::error($sformatf("cycle %0d: unexpected equalizer record 0x%h", cycle, eq_rec));
+    end
+  endfunction
+
+  // a symbol is wrong when the sign of I or of Q differs from the sent symbol
+  function automatic void score_symbols();
+    for (int i = 0; i < 2 * LANES; i++) begin
+      logic [SYM_PAIR_W-1:0] got_sym;
+      logic [SYM_PAIR_W-1:0] sent_sym;
+      got_sym  = cr_tdata[i*SYM_PAIR_W+:SYM_PAIR_W];
+      sent_sym = cr_sent[i*SYM_PAIR_W+:SYM_PAIR_W];
+      if (sent_sym == '0) continue;
+      burst_symbols++;
+      if (got_sym[SYM_W-1] != sent_sym[SYM_W-1]
+          || got_sym[SYM_PAIR_W-1] != sent_sym[SYM_PAIR_W-1]) begin
+        burst_errors++;
+      end
+    end
+  endfunction
+
+  function automatic void close_burst();
+    tuser_out_raw_t raw;
+    real est;
+    real error_mhz;
+    raw = tuser_out_raw_t'(cr_tuser[RAW_W-1:0]);
+    est = real'($signed(raw.rec.res.est));
+    error_mhz = (est - burst_step[cr_burst]) / STEP_UNIT * BAUD / 1.0e6;
+    if (raw.rec.res.reason == FB_NONE || raw.rec.res.reason == FB_QUALITY) begin
+      estimated++;
+      error_square += error_mhz * error_mhz;
+    end
+    $display("burst seq %0d src %0d: offset %9.3f MHz, estimate %9.3f MHz, error %8.3f MHz, reason %0d, sync x %0d/%0d y %0d/%0d, symbol errors %0d of %0d",
+             raw.seq, raw.src, burst_step[cr_burst] / STEP_UNIT * BAUD / 1.0e6,
+             est / STEP_UNIT * BAUD / 1.0e6, error_mhz, raw.rec.res.reason, raw.rec.found_x,
+             raw.rec.rot_x, raw.rec.found_y, raw.rec.rot_y, burst_errors, burst_symbols);
+    symbols_total += burst_symbols;
+    errors_total += burst_errors;
+    burst_symbols = 0;
+    burst_errors = 0;
+    cr_burst++;
+  endfunction
+
+  // carrier recovery output against its model, in order, since its timing is only bounded
+  function automatic void check_cr_out();
+    string where;
+    int diffs;
+    tuser_out_raw_t raw;
+    if (cr_tvalid !== 1'b1) return;
+    where = $sformatf("cycle %0d cr/exp_out.txt line %0d", cycle, cr_out_line);
+    if (!cr_out_more || cr_burst >= burst_count) begin
+      tb_pkg::error($sformatf("cycle %0d: carrier recovery output beat past the expected ones",
+                              cycle));
+      return;
+    end
+    tb_pkg::count();
+    cr_out_count++;
+    raw = tuser_out_raw_t'(cr_tuser[RAW_W-1:0]);
+    if (cr_tlast !== cr_out_last || cr_tuser !== cr_out_user) begin
+      tb_pkg::error($sformatf("%s: tlast %b tuser 0x%h, expected tlast %b tuser 0x%h", where,
+                              cr_tlast, cr_tuser, cr_out_last, cr_out_user));
+    end
+    if (cr_tdata !== cr_out_data) begin
+      diffs = symbol_diffs(cr_tdata, cr_out_data, where);
+      tb_pkg::error($sformatf("%s: tdata differs in %0d of %0d symbols", where, diffs, 2 * LANES));
+    end
+
+    // first beat within the bound of the interface specification (Latency)
+    if (raw.first) begin
+      tb_pkg::count();
+      if (cycle > burst_limit[cr_burst]) begin
+        tb_pkg::error($sformatf("%s: first beat of seq %0d at %0d cycles after its input, limit %0d",
+                                where, burst_seq[cr_burst], cycle - burst_in[cr_burst],
+                                burst_limit[cr_burst] - burst_in[cr_burst]));
+      end
+    end
+    score_symbols();
+    if (cr_tlast === 1'b1) close_burst();
+    next_cr_out();
+  endfunction
+
+  function automatic void edge_work();
+    if (cycle >= 0) begin
+      check_eq_out();
+      check_eq_rec();
+      check_cr_out();
+    end
+    cycle++;
+    drive_stim();
+  endfunction
+
+  function automatic void leftovers();
+    if (eq_out_more) begin
+      tb_eq_pkg::error($sformatf("eq/exp_out.txt line %0d (cycle %0d) never reached", eq_out_line,
+                                 eq_out_cycle));
+    end
+    if (eq_rec_more) begin
+      tb_eq_pkg::error($sformatf("eq/exp_rec.txt line %0d (cycle %0d) never reached", eq_rec_line,
+                                 eq_rec_cycle));
+    end
+    if (cr_out_more) begin
+      tb_pkg::error($sformatf("cr/exp_out.txt line %0d never reached", cr_out_line));
+    end
+    if (cr_burst != burst_count) begin
+      tb_pkg::error($sformatf("%0d of %0d bursts left the carrier recovery", cr_burst,
+                              burst_count));
+    end
+    if (eq_apb_left != 0 || eq_apb_busy) begin
+      tb_eq_pkg::error($sformatf("%0d equalizer apb accesses not done", eq_apb_left));
+    end
+    if (cr_apb_left != 0 || cr_apb_busy) begin
+      tb_pkg::error($sformatf("%0d carrier recovery apb accesses not done", cr_apb_left));
+    end
+  endfunction
+
+  initial begin : watchdog
+    wait (cycles > 0);
+    repeat (RESET_CYCLES + cycles + TAIL) @(posedge clk);
+    $display("FAIL %s watchdog: %0d cycles without an end", name, cycles + TAIL);
+    $fatal(1, "watchdog");
+  end
+
+  initial begin
+    int errors;
+    int checks;
+    if (!$value$plusargs("name=%s", name)) name = "unnamed";
+    tb_pkg::test_name = name;
+    tb_eq_pkg::test_name = name;
+    if (!$value$plusargs("build=%s", build)) setup_fail("no +build=<dir>");
+    void'($value$plusargs("max_errors=%d", tb_pkg::max_errors));
+    tb_eq_pkg::max_errors = tb_pkg::max_errors;
+
+    read_cycles();
+    read_bursts();
+    stim_fd = open_read("eq/stim.txt");
+    eq_out_fd = open_read("eq/exp_out.txt");
+    eq_rec_fd = open_read("eq/exp_rec.txt");
+    cr_out_fd = open_read("cr/exp_out.txt");
+    next_eq_out();
+    next_eq_rec();
+    next_cr_out();
+    $display("tb: %s, %0d cycles, %0d bursts, LANES %0d NTAPS %0d T_MAX %0d N_MAX %0d", name,
+             cycles, burst_count, LANES, NTAPS, T_MAX, N_MAX);
+
+    drive_stim();
+    while (!stopped && cycle < cycles) begin
+      @(posedge clk);
+      edge_work();
+      if (tb_pkg::errors + tb_eq_pkg::errors >= tb_pkg::max_errors) begin
+        $display("stopped at cycle %0d after %0d errors", cycle,
+                 tb_pkg::errors + tb_eq_pkg::errors);
+        stopped = 1;
+      end
+    end
+    @(posedge clk);
+    if (!stopped) leftovers();
+
+    $display("tb: equalizer %0d beats, %0d records, %0d apb accesses, %0d errors", eq_out_count,
+             eq_rec_count, eq_apb_count, tb_eq_pkg::errors);
+    $display("tb: carrier recovery %0d beats, %0d bursts, %0d apb accesses, %0d errors",
+             cr_out_count, cr_burst, cr_apb_count, tb_pkg::errors);
+    if (estimated > 0) begin
+      $display("FIGURE %s estimate error rms %.3f MHz over %0d estimated bursts", name,
+               $sqrt(error_square / estimated), estimated);
+    end else begin
+      $display("FIGURE %s estimate error: no burst was estimated", name);
+    end
+    $display("FIGURE %s symbol errors after sync %0d of %0d symbols", name, errors_total,
+             symbols_total);
+
+    errors = tb_pkg::errors + tb_eq_pkg::errors;
+    checks = tb_pkg::checks + tb_eq_pkg::checks;
+    if (errors == 0 && checks > 0 && tb_eq_pkg::checks > 0 && tb_pkg::checks > 0) begin
+      $display("PASS %s checks=%0d", name, checks);
+      $finish;
+    end
+    if (errors == 0) begin
+      $display("FAIL %s a block was not compared (equalizer %0d, carrier recovery %0d checks)",
+               name, tb_eq_pkg::checks, tb_pkg::checks);
+    end else begin
+      $display("FAIL %s errors=%0d checks=%0d first: %s", name, errors, checks,
+               (tb_eq_pkg::errors > 0) ? tb_eq_pkg::first_error : tb_pkg::first_error);
+    end
+    $fatal(1, "test failed");
+  end
+
+endmodule
