@@ -745,6 +745,117 @@ def case_acc_t512(s):
     accuracy(s, 12.0, t=512)
 
 
+# measured targets: groups of bursts whose decisions and records the testbench measures
+
+def measured(s, groups, member):
+    """makes the vector writer of s also write exp_measure.txt. groups holds (name, t, m,
+    checks) and member maps the first beat of each burst to its group."""
+    p = s.p
+    write_out = s.write_out
+
+    def write_with_measure(out_dir):
+        model = write_out(out_dir)
+        lines = []
+        for name, t, m, checks in groups:
+            acq = p.acq_cycles(t, m)
+            lines.append(f"group {name} {t} {m} {acq} {p.eligible_lat + acq} {checks}")
+        decisions = []
+        for burst in model.bursts:
+            if not getattr(burst, "chosen", False):
+                continue
+            group = member[burst.t0]
+            lines.append(f"burst {burst.seq} {group} {burst.kind} {burst.reason}")
+            if burst.ran:
+                plan = burst.plan
+                train_last = burst.t0 + burst.cfg["t"] // p.lanes - 1
+                idle = int(plan["start"] == plan["eligible"])
+                decisions.append((plan["decided"], burst.seq, group, train_last, idle))
+        for decided, seq, group, train_last, idle in sorted(decisions):
+            lines.append(f"decide {decided} {seq} {group} {train_last} {idle}")
+        with open(Path(out_dir) / "exp_measure.txt", "w") as handle:
+            handle.write("\n".join(lines) + "\n")
+        return model
+
+    s.write_out = write_with_measure
+
+
+def case_latency(s):
+    p = s.p
+    cycle = s.prologue()
+    member = {}
+    groups = []
+    trainings = [p.t_reset] + ([256] if p.t_reset != 256 else [])
+    for t in trainings:
+        name = f"t{t}"
+        groups.append((name, t, p.eq_m_reset, "bound,spec" if t == p.t_reset else "spec"))
+        if t != s.t:
+            cycle = s.set_train(cycle, t, p.eq_m_reset) + 2
+        for index in range(30 if t == p.t_reset else 15):
+            x = s.trained(s.payload(p.half, 6 * p.lanes), snr=float(s.rng.uniform(10, 30)),
+                          swap=bool(s.rng.integers(0, 2)))
+            member[cycle] = name
+            s.burst(cycle, x, int(s.rng.integers(0, 256)))
+            cycle += s.solo() + int(s.rng.integers(0, 40))
+    s.final_reads(cycle)
+    measured(s, groups, member)
+
+
+def case_sustained(s):
+    p = s.p
+    cycle = s.prologue()
+    member = {}
+    acq = s.acq()
+    groups = [("paced", s.t, s.m, "rate"), ("faster", s.t, s.m, "load"),
+              ("b2b", s.t, s.m, "load")]
+
+    # one burst every ACQ cycles keeps the engine busy without a drop, two cycles less
+    # drops a job now and then
+    for name, period, count in (("paced", acq, 12), ("faster", acq - 2, 20)):
+        for index in range(count):
+            member[cycle + index * period] = name
+            x = s.trained(s.payload(p.half, min(4 * p.lanes, (period - 3) * p.lanes - s.t)))
+            s.burst(cycle + index * period, x, int(s.rng.integers(0, 8)))
+        cycle += count * period + s.solo()
+
+    # trained bursts two idle beats apart for about 12 job lengths
+    length = s.t + p.half + 2 * p.lanes
+    end = cycle + 12 * acq
+    while cycle < end:
+        member[cycle] = "b2b"
+        cycle = s.burst(cycle, s.trained(length - s.t), int(s.rng.integers(0, 8))) + 2
+    s.final_reads()
+    measured(s, groups, member)
+
+
+def case_robust(s):
+    p = s.p
+    cycle = s.prologue()
+    member = {}
+    groups = [("train", s.t, s.m, "-"), ("noise", s.t, s.m, "stored"),
+              ("zeros", s.t, s.m, "stored")]
+    sources = [20, 21, 22, 23]
+
+    # a reliable set stored for every source first
+    for src in sources:
+        member[cycle] = "train"
+        s.burst(cycle, s.trained(2 * p.lanes), src)
+        cycle += s.solo()
+
+    kinds = ["noise"] * 100 + ["zeros"] * 100
+    s.rng.shuffle(kinds)
+    for index, kind in enumerate(kinds):
+        length = s.t + p.half + int(s.rng.integers(0, 2 * p.lanes))
+        if kind == "noise":
+            x = s.noise(length, float(s.rng.uniform(16.0, 400.0)))
+        else:
+            x = s.zeros(length)
+        member[cycle] = kind
+        s.burst(cycle, x, sources[index % len(sources)])
+        cycle += s.solo()
+    s.final_reads()
+    measured(s, groups, member)
+
+
 CASES = {name[5:]: fn for name, fn in globals().items() if name.startswith("case_")}
 
 

@@ -2,3 +2,4 @@
 dv/eq/top/tb_eq_pkg.sv
 dv/eq/top/tb_eq_port_checks.sv
 dv/eq/top/tb_eq_top.sv
+dv/eq/top/tb_eq_measure.sv
