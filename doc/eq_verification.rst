@@ -128,6 +128,118 @@ T_MAX 256), ``top_t256`` and ``top_m4`` run smoke, throughput, short_bursts
 and random at their own parameters. The record is checked on every burst of
 every test (EQ-DR-04).
 
+Accuracy
+--------
+
+The tests acc_snr8, acc_snr12 and acc_snr16 in ``dv/eq/top`` measure the
+accuracy target of the Bursa-EQ architecture (Targets) on the production
+build. Each runs 200 bursts at one SNR with T = 256 and M = 16, written to
+TRAIN before the first burst, and AMP, LAMBDA and THR at their reset values.
+Every burst carries the training of bank 0 and 2,048 random QPSK payload
+symbols, and its channel is drawn anew by ``channel.py`` over the ranges of
+the architecture's accuracy channel (Jones matrix uniform on the Poincare
+sphere with a random common phase, DGD, residual dispersion, receiver I/Q
+skew and imbalance, offset, 100 kHz linewidth, 30.72 GBaud). First beats are
+spaced so that every burst finds the engine idle.
+
+The testbench checks every beat and record against the cycle model as in the
+other tests. With ``+dump`` it also writes every output beat and record to
+the test's folder, and the post-command ``eqaccuracy.py`` computes the output
+SNR of each burst from those beats. It computes the same figure for the
+double-precision model (``eqfloat.py``) on the same received samples and for
+the known-channel MMSE equalizer with 7 taps (``mmse.py``), which is given
+the channel's response and noise level. The SNR is taken over the 2,048
+payload symbols after the true carrier of the channel (offset and laser phase
+walk, not an estimate) is removed and one complex gain per polarization is
+fitted. The mean over the bursts is taken in dB. A missing, short or
+unreadable dump fails the test, and so does a fallback in any burst at 12 dB
+or more. A fallback at 8 dB would be counted and printed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - limit
+     - tests
+   * - mean SNR of the RTL minus that of the double-precision model
+     - within 0.3 dB
+     - acc_snr8, acc_snr12, acc_snr16
+   * - mean SNR of the MMSE equalizer minus that of the double-precision
+       model
+     - within 1.0 dB
+     - acc_snr12, acc_snr16
+   * - fallbacks
+     - none
+     - acc_snr12, acc_snr16, acc_t128, acc_t512
+
+The figures below were measured with seed 1 in both simulators by
+``tools/run_tests.py --coverage 'eq/top/acc_*'``, the runner that
+``make test TESTS='eq/top/acc_*'`` calls. Both simulators wrote identical
+dumps, so they give the same figures. The record of every burst in the five
+tests shows a new set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - SNR (dB)
+     - T
+     - RTL (dB)
+     - double (dB)
+     - MMSE (dB)
+     - RTL - double (dB)
+     - MMSE - double (dB)
+   * - acc_snr8
+     - 8
+     - 256
+     - 7.03
+     - 7.03
+     - 7.61
+     - -0.001
+     - +0.578
+   * - acc_snr12
+     - 12
+     - 256
+     - 10.57
+     - 10.57
+     - 11.13
+     - -0.001
+     - +0.559
+   * - acc_snr16
+     - 16
+     - 256
+     - 13.68
+     - 13.68
+     - 14.20
+     - -0.002
+     - +0.521
+   * - acc_t128
+     - 12
+     - 128
+     - 10.12
+     - 10.12
+     - 11.20
+     - -0.001
+     - +1.079
+   * - acc_t512
+     - 12
+     - 512
+     - 10.91
+     - 10.91
+     - 11.16
+     - -0.001
+     - +0.255
+
+acc_t128 and acc_t512 give the output SNR against T at 12 dB as a report
+without a limit, with acc_snr12 as the point at T = 256. Each test draws its
+own 200 channels, so the MMSE column shows how far the draws of the three
+tests differ.
+
+The report script was also run on two copies of the acc_snr16 dump, each with
+a deliberate test bug. With every output symbol cut to a multiple of 16 it
+failed the first rule at -0.505 dB, and with the dump cut short inside a
+burst it failed as short.
+
 Mutants
 -------
 
