@@ -595,18 +595,19 @@ module tb;
 
     errors = tb_pkg::errors + tb_eq_pkg::errors;
     checks = tb_pkg::checks + tb_eq_pkg::checks;
-    if (errors == 0 && checks > 0 && tb_eq_pkg::checks > 0 && tb_pkg::checks > 0) begin
+    if (errors == 0 && tb_eq_pkg::checks > 0 && tb_pkg::checks > 0) begin
       $display("PASS %s checks=%0d", name, checks);
       $finish;
-    end
-    if (errors == 0) begin
-      $display("FAIL %s a block was not compared (equalizer %0d, carrier recovery %0d checks)",
-               name, tb_eq_pkg::checks, tb_pkg::checks);
     end else begin
-      $display("FAIL %s errors=%0d checks=%0d first: %s", name, errors, checks,
-               (tb_eq_pkg::errors > 0) ? tb_eq_pkg::first_error : tb_pkg::first_error);
+      if (errors == 0) begin
+        $display("FAIL %s a block was not compared (equalizer %0d, carrier recovery %0d checks)",
+                 name, tb_eq_pkg::checks, tb_pkg::checks);
+      end else begin
+        $display("FAIL %s errors=%0d checks=%0d first: %s", name, errors, checks,
+                 (tb_eq_pkg::errors > 0) ? tb_eq_pkg::first_error : tb_pkg::first_error);
+      end
+      $fatal(1, "test failed");
     end
-    $fatal(1, "test failed");
   end
 
 endmodule
