@@ -346,6 +346,78 @@ The proof does not cover:
   events and ``o_now``.
 * Other lane counts, NTAPS values and training lengths.
 
+Chain
+-----
+
+The chain testbench (``dv/chain``) connects bcr_eq_top to bcr_top as in the
+receiver. The equalizer's output stream drives Bursa-CR's input ports
+directly, both blocks share one clock and one reset, and each block has its
+own APB requester and the port checker of its own top-level testbench. Both
+blocks are built at 16 lanes (``rtl/bcr_l16.f`` with the equalizer's files),
+because the production build of the two together had not finished compiling
+after 15 minutes on the loaded CI machine. The 16-lane build takes about
+6 minutes.
+
+The generator ``chaingen.py`` sends six bursts from six sources through the
+equalizer model's channel generator, each with its own Jones matrix, DGD,
+residual dispersion, receiver I/Q skew and imbalance, an offset drawn in its
+own sixth of +-3 GHz, 100 kHz linewidth and 12 dB SNR per symbol. A burst
+holds the training (T = 512), then Bursa-CR's 64-symbol sync word on both
+polarizations at S = 8, directly behind the training, then 384 to 1,023
+random QPSK symbols. First beats are far enough apart that both blocks find
+their engines idle, so every burst is solved and estimated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - set-up before the first burst
+   * - Bursa-EQ
+     - TRAIN (T = 512, M = 16), AMP 128, LAMBDA 4096, THR 0x8000, BANK 0 and
+       training bank 0
+   * - Bursa-CR
+     - EST_CFG (N = 512, M = 16), QUAL_THR 0x0F5C, CPE_CFG (L = 8),
+       SYNC_WORD0 to SYNC_WORD3, SYNC_CFG (S = 8, threshold 0x80)
+
+Both ports also read ID and a setting back before the traffic, and every
+counter and STATUS after it. Bursa-CR's port also reads TBL_VALID and the
+source table entries of the six sources.
+
+The equalizer's cycle model gives its output beats and records. Those beats,
+cycle for cycle, are the input of Bursa-CR's model, which gives Bursa-CR's
+output beats and records. The testbench compares every equalizer beat and
+record at its exact cycle, every Bursa-CR beat (``tdata``, ``tuser`` with the
+record, ``tlast``) in order, and every APB response on both ports. Bursa-CR's
+beats are compared in order because its specification bounds their timing
+without fixing it, and the first beat of each burst is checked against that
+bound (Bursa-CR interface specification, Latency).
+
+The testbench also scores Bursa-CR's output against the channel. The
+estimate error is the record's ``est`` against the channel's true offset. A
+symbol error is a symbol after the sync word whose I or Q sign differs from
+the sent symbol, where a zero counts as positive. Neither figure has a pass
+rule, because the accuracy targets of both blocks are set over 200 bursts per
+point against double-precision models, which this test does not run. The
+generator prints the same figures from the models. The figures below were
+measured by ``make test TESTS=chain`` with seed 1, and both simulators give
+them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - estimate error, RMS over 6 bursts
+     - 0.872 MHz
+   * - largest estimate error of one burst
+     - 1.381 MHz
+   * - symbol errors after the sync word
+     - 3 of 7,572
+
+The chain test holds ``i_m_tready`` high and writes neither IRQ_EN, so
+Bursa-CR's backpressure and both interrupts are left to the blocks' own
+tests. The equalizer's job starts are internal and are not compared here.
+
 What is not checked
 -------------------
 
