@@ -9,3 +9,5 @@ dv/eq/unit/solve/standin_gj.sv
 dv/eq/unit/solve/standin_taps.sv
 -f dv/models/models.f
 dv/eq/unit/solve/tb.sv
+formal/eq_tags/eq_tags_sva.sv
+formal/eq_tags/eq_tags_bind.sv

@@ -1,0 +1,20 @@
+bind bcr_eq_solve bcr_eq_tags_sva u_eq_tags_sva (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_now        (i_now),
+    .i_desc_valid (i_desc_valid),
+    .i_desc       (i_desc),
+    .i_train_valid(i_train_valid),
+    .i_train      (i_train),
+    .o_job_valid  (o_job_valid),
+    .o_job        (o_job),
+    .i_w_valid    (i_w_valid),
+    .i_w          (i_w),
+    .taps_valid   (taps_valid),
+    .taps         (taps),
+    .fit_ok       (fit_ok),
+    .quality      (quality),
+    .o_set_valid  (o_set_valid),
+    .o_set        (o_set),
+    .o_set_rec    (o_set_rec)
+);
