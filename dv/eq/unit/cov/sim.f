@@ -9,3 +9,5 @@ rtl/bcr_nco_phase.sv
 rtl/bcr_nco_lut.sv
 -f rtl/bcr_eq_cov.f
 dv/eq/unit/cov/tb.sv
+formal/eq_headroom/acc_sva.sv
+formal/eq_headroom/cov_bind.sv

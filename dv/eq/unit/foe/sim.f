@@ -11,3 +11,5 @@ rtl/bcr_solve_pass.sv
 -f rtl/bcr_eq_foe.f
 -f dv/models/models.f
 dv/eq/unit/foe/tb.sv
+formal/eq_headroom/acc_sva.sv
+formal/eq_headroom/foe_bind.sv
