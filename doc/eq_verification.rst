@@ -346,6 +346,168 @@ The proof does not cover:
   events and ``o_now``.
 * Other lane counts, NTAPS values and training lengths.
 
+Proofs
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - assertions
+     - task
+     - kind
+     - result
+   * - a set leaves in cycle c + EQ_DELAY_BEATS - SET_LEAD of every burst
+       and in no other cycle, SET_LEAD cycles ahead of the burst's first beat
+       on the delay line
+     - ``a_set_due``
+     - eq_tags bmc_ci, bmc
+     - bounded, 20 and 26
+     - pass, but no burst is due within the bound
+   * - the record carries the due burst's sequence number and source, so no
+       burst is skipped or repeated
+     - ``a_set_seq``
+     - eq_tags bmc_ci, bmc
+     - bounded, 20 and 26
+     - pass, no set within the bound
+   * - a set of kind new is the set solved for that burst, with its step and
+       quality, kind and reason follow the fallback rule, and a burst without
+       a finished job has step and quality zero
+     - ``a_set_taps``, ``a_set_kind``, ``a_set_reason``, ``a_set_step``
+     - eq_tags bmc_ci, bmc
+     - bounded, 20 and 26
+     - pass, no set within the bound
+   * - a job starts only for a waiting admitted burst with its whole training
+       and no job of its own yet
+     - ``a_job_burst``
+     - eq_tags bmc_ci, bmc
+     - bounded, 20 and 26
+     - pass
+   * - a solved set belongs to a running job and is never replaced before its
+       burst's set is chosen, and no more bursts are in flight than the
+       descriptor queue holds
+     - ``a_result_job``, ``a_result_kept``, ``a_flight``
+     - eq_tags bmc_ci, bmc
+     - bounded, 20 and 26
+     - pass
+   * - every add of the R and P correlation sums, of E_t, of the four lag
+       sums and of C(0) gives the exact sum, so none wraps
+     - ``a_acc_exact``
+     - eq_headroom corr, energy, lag, c0
+     - induction, unbounded
+     - pass
+   * - each of those sums is at most n times its beat bound after n beats,
+       with n no larger than the beats of one sum, and the register holds it
+     - ``a_acc_bound``
+     - eq_headroom corr, energy, lag, c0
+     - induction, unbounded
+     - pass
+
+Tag alignment
+^^^^^^^^^^^^^
+
+``formal/eq_tags/eq_tags.sby`` checks bcr_eq_solve at 32 lanes, NTAPS 1,
+T_MAX 128 and M_MAX 2, so that T takes the values 64 and 128 and a younger
+job can overtake an older one. The scheduler and the table are the RTL.
+The elimination and the taps are stand-ins that answer after a free number
+of cycles within GJ_LAT and W_LAT - 1, the taps with a free set, fit and
+quality. The tap table reads a free value, so a stored set's contents are not
+checked. The environment sends descriptors and training reports as
+bcr_eq_ingress does (proved in the ingress proof): sequence numbers from zero
+after reset, starts 3 cycles apart or more, the admission from the free slots
+of the cycle before, one report per burst TB cycles after its descriptor or
+earlier when cut, and w, R and P once per job within the bounds of the job
+length. Resets may come in any cycle and every other input is free.
+
+The checker ``bcr_eq_tags_sva`` keeps its own record of every burst in
+flight, indexed by sequence number, and of up to four solved sets, and
+compares each set, record and job with the specification's rules. The unit's
+own assertions use implications, which the proof reader does not take, so
+they are left out of the proof.
+
+The bound is far too short for the set properties. The first set is due 98
+cycles after reset, and the check took 28 s at depth 20, 121 s at depth 26,
+and grew about 1.4 times with each further cycle, so a depth past 100 was
+not run. These times were measured by running sby on the task alone, not
+through ``make formal``. Within the bound the proof covers descriptors,
+reports, the first jobs and the absence of early sets. The set properties are
+checked in simulation only: the checker is bound into bcr_eq_solve in the
+solve unit testbench and its m4 build, and all 18 tests passed with it in
+both simulators, which covers busy drops, cut and short trainings, resets
+and the table commands of those tests.
+
+A copy of bcr_eq_sched that makes a cut burst eligible failed
+``a_job_burst`` at depth 6. A copy of bcr_eq_table that keeps the previous
+source in the record of a burst without a finished job failed ``a_set_seq``
+in the solve test mixed_1 in both simulators.
+
+Accumulator headroom
+^^^^^^^^^^^^^^^^^^^^
+
+Every accumulator of bcr_eq_cov (R and P in each of 16 slots, E_t) and of
+bcr_eq_foe (the real and imaginary sums of both lags, C(0)) is a
+``bcr_xcorr_acc`` fed by the two carry-save rows of one beat.
+``formal/eq_headroom/eq_headroom.sby`` proves it by k-induction (depth 5) at
+the production widths of ``bcr_eq_pkg`` for T_MAX 512 and 64 lanes. The
+checker ``bcr_eq_acc_sva`` keeps the exact sum and the number of beats n
+since the clear. The proof assumes that each beat's sum is within its full
+scale bound and that a sum takes at most its number of beats.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - width
+     - bound of one beat
+     - beats
+     - largest sum
+   * - corr
+     - R_W = P_W = 30
+     - LANES 2^18
+     - TB_MAX
+     - 2^27
+   * - energy
+     - ET_W = 31
+     - 2 LANES 2^18
+     - 2 TB_MAX
+     - 2^29
+   * - lag
+     - FOE_ACC_W = 33
+     - LANES 2^22
+     - TB_MAX
+     - 2^31
+   * - c0 (unsigned)
+     - FOE_C0_W = 31
+     - LANES 2^21
+     - TB_MAX
+     - 2^30
+
+A product of two symbols is at most 2^18 in magnitude, a lag term is four
+products of a symbol by at most 4 times a symbol, and a C(0) term is twice
+four squares. Energy is checked as a signed sum. One bit less would not hold
+the largest sum of E_t, the lag sums or C(0), and two bits less would not hold
+that of R and P. Each task took 1 to 2 s when run with sby alone.
+
+The two assumptions are assertions in simulation. The checker is bound into
+every bcr_eq_cov_dot of the cov unit testbench and to the five accumulators
+of bcr_eq_foe in the foe unit testbench, in every build, and all 55 tests
+passed in Verilator and in the other simulator. That the carry-save rows of
+a beat hold the exact sum of its products is not proved. The k-induction ran
+for more than 5 minutes without an answer when the Booth products were part
+of the proof, so it rests on the existing check in bcr_eq_cov_dot and on the
+unit tests.
+
+Copies of ``bcr_eq_pkg`` with R_W and P_W 3 bits narrower, ET_W 2 bits
+narrower, and FOE_ACC_W and FOE_C0_W 1 bit narrower each failed
+``a_acc_exact`` in a bounded run of the same check (depth 22), at step 5 for
+R and step 9 for the others. A copy of ``bcr_xcorr_acc`` that ignores the
+clear failed ``a_acc_exact``, and one that holds the register on an add
+failed ``a_acc_bound`` and ``a_acc_exact``, both within the depth of 5. In
+simulation, a copy of bcr_eq_cov without the clear at later sweeps failed
+``a_sum_length`` in both simulators, and a copy of bcr_eq_foe without the
+clear of the lag sums after the first pass failed ``a_acc_exact`` in
+Verilator.
+
 Chain
 -----
 

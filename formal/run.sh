@@ -19,6 +19,11 @@ ci_runs=(
   ". formal/ingress/ingress.sby cover8"
   ". formal/eq_ingress/eq_ingress.sby lanes8_ci"
   ". formal/eq_ingress/eq_ingress.sby cover8"
+  ". formal/eq_tags/eq_tags.sby bmc_ci"
+  ". formal/eq_headroom/eq_headroom.sby corr"
+  ". formal/eq_headroom/eq_headroom.sby energy"
+  ". formal/eq_headroom/eq_headroom.sby lag"
+  ". formal/eq_headroom/eq_headroom.sby c0"
   ". formal/nco/nco_continuity.sby lanes8"
   ". formal/nco/nco_continuity.sby cover8"
   "formal/xcorr xcorr.sby lag_prod"
@@ -36,6 +41,7 @@ full_runs=(
   "formal/latency latency.sby l64"
   "formal/latency latency.sby l32"
   "formal/latency latency.sby cover64"
+  ". formal/eq_tags/eq_tags.sby bmc"
 )
 case $set_name in
   ci) runs=("${ci_runs[@]}") ;;
