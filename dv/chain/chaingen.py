@@ -9,9 +9,9 @@ import numpy as np
 
 ROOT = Path(__file__).resolve().parents[2]
 
-# The carrier recovery model goes first on the path, because its scenario module imports
-# "channel" and the equalizer model has a module of that name too. The equalizer's channel
-# is loaded under a name of its own.
+# the carrier recovery model goes first on the path, because its scenario module imports
+# "channel" and the equalizer model has a module of that name too; the equalizer's channel
+# is loaded under a name of its own
 sys.path[:0] = [str(ROOT / "dv/model"), str(ROOT / "dv/eq/model")]
 
 import eqmodel  # noqa: E402

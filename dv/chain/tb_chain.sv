@@ -490,7 +490,7 @@ module tb;
       tb_pkg::error($sformatf("%s: tdata differs in %0d of %0d symbols", where, diffs, 2 * LANES));
     end
 
-    // first beat within the bound of the interface specification (Latency)
+    // first beat within the latency bound
     if (raw.first) begin
       tb_pkg::count();
       if (cycle > burst_limit[cr_burst]) begin
