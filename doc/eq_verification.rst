@@ -402,6 +402,12 @@ Proofs
      - eq_headroom corr, energy, lag, c0
      - induction, unbounded
      - pass
+   * - a lag term of bcr_eq_foe_term is at most 2^21 in magnitude, the lag
+       sums' beat bound divided by LANES
+     - ``a_term_re``, ``a_term_im``
+     - eq_headroom term
+     - bounded, 4, which reaches every output of the two-register unit
+     - pass
 
 Tag alignment
 ^^^^^^^^^^^^^
@@ -473,20 +479,23 @@ scale bound and that a sum takes at most its number of beats.
      - 2^29
    * - lag
      - FOE_ACC_W = 33
-     - LANES 2^22
+     - LANES 2^21
      - TB_MAX
-     - 2^31
+     - 2^30
    * - c0 (unsigned)
      - FOE_C0_W = 31
      - LANES 2^21
      - TB_MAX
      - 2^30
 
-A product of two symbols is at most 2^18 in magnitude, a lag term is four
-products of a symbol by at most 4 times a symbol, and a C(0) term is twice
-four squares. Energy is checked as a signed sum. One bit less would not hold
-the largest sum of E_t, the lag sums or C(0), and two bits less would not hold
-that of R and P. Each task took 1 to 2 s when run with sby alone.
+A product of two symbols is at most 2^18 in magnitude and a C(0) term is twice
+four squares. A lag term is four products of a symbol by conj(delta) times a
+symbol, whose parts are at most twice a symbol because the magnitudes of the
+real and imaginary parts of delta add up to 2 at most. The task term proves
+that bound on bcr_eq_foe_term with every input free. Energy is checked as a
+signed sum. One bit less would not hold the largest sum of E_t or C(0), and
+two bits less would not hold that of R, P or the lag sums. Each task took 1 to
+2 s when run with sby alone.
 
 The two assumptions are assertions in simulation. The checker is bound into
 every bcr_eq_cov_dot of the cov unit testbench and to the five accumulators
@@ -498,11 +507,12 @@ of the proof, so it rests on the existing check in bcr_eq_cov_dot and on the
 unit tests.
 
 Copies of ``bcr_eq_pkg`` with R_W and P_W 3 bits narrower, ET_W 2 bits
-narrower, and FOE_ACC_W and FOE_C0_W 1 bit narrower each failed
+narrower, FOE_ACC_W 2 bits narrower and FOE_C0_W 1 bit narrower each failed
 ``a_acc_exact`` in a bounded run of the same check (depth 22), at step 5 for
 R and step 9 for the others. A copy of ``bcr_xcorr_acc`` that ignores the
 clear failed ``a_acc_exact``, and one that holds the register on an add
-failed ``a_acc_bound`` and ``a_acc_exact``, both within the depth of 5. In
+failed ``a_acc_bound`` and ``a_acc_exact``, both within the depth of 5. A
+copy of bcr_eq_foe_term that scales a weight of 2 by 4 failed ``a_term_im``. In
 simulation, a copy of bcr_eq_cov without the clear at later sweeps failed
 ``a_sum_length`` in both simulators, and a copy of bcr_eq_foe without the
 clear of the lag sums after the first pass failed ``a_acc_exact`` in

@@ -24,6 +24,7 @@ ci_runs=(
   ". formal/eq_headroom/eq_headroom.sby energy"
   ". formal/eq_headroom/eq_headroom.sby lag"
   ". formal/eq_headroom/eq_headroom.sby c0"
+  ". formal/eq_headroom/eq_headroom.sby term"
   ". formal/nco/nco_continuity.sby lanes8"
   ". formal/nco/nco_continuity.sby cover8"
   "formal/xcorr xcorr.sby lag_prod"

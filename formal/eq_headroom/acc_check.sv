@@ -14,7 +14,7 @@ module bcr_eq_acc_check
 
   // widths, bound of one beat and beats of one sum for each kind of accumulator
   localparam longint SQUARE_MAX = longint'(1) << (2 * SYM_W - 2);
-  localparam longint LAG_TERM_MAX = 4 * (4 * (SYM_MAX + 1)) * (SYM_MAX + 1);
+  localparam longint LAG_TERM_MAX = 4 * (2 * (SYM_MAX + 1)) * (SYM_MAX + 1);
   localparam longint C0_TERM_MAX = 2 * 4 * SQUARE_MAX;
 
   localparam int W = (KIND == 0) ? max2(R_W, P_W) : (KIND == 1) ? ET_W

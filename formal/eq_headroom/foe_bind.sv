@@ -1,7 +1,7 @@
 // the four lag sums and C(0), each over one sweep of TB_MAX beats at most
 bind bcr_eq_foe bcr_eq_acc_sva #(
     .W       (bcr_eq_pkg::FOE_ACC_W),
-    .BEAT_MAX(longint'(bcr_pkg::LANES) * 16 * (bcr_pkg::SYM_MAX + 1) * (bcr_pkg::SYM_MAX + 1)),
+    .BEAT_MAX(longint'(bcr_pkg::LANES) * 8 * (bcr_pkg::SYM_MAX + 1) * (bcr_pkg::SYM_MAX + 1)),
     .BEATS   (bcr_eq_pkg::TB_MAX)
 ) u_acc_sva_a_i (
     .i_clk     (i_clk),
@@ -16,7 +16,7 @@ bind bcr_eq_foe bcr_eq_acc_sva #(
 
 bind bcr_eq_foe bcr_eq_acc_sva #(
     .W       (bcr_eq_pkg::FOE_ACC_W),
-    .BEAT_MAX(longint'(bcr_pkg::LANES) * 16 * (bcr_pkg::SYM_MAX + 1) * (bcr_pkg::SYM_MAX + 1)),
+    .BEAT_MAX(longint'(bcr_pkg::LANES) * 8 * (bcr_pkg::SYM_MAX + 1) * (bcr_pkg::SYM_MAX + 1)),
     .BEATS   (bcr_eq_pkg::TB_MAX)
 ) u_acc_sva_a_q (
     .i_clk     (i_clk),
@@ -31,7 +31,7 @@ bind bcr_eq_foe bcr_eq_acc_sva #(
 
 bind bcr_eq_foe bcr_eq_acc_sva #(
     .W       (bcr_eq_pkg::FOE_ACC_W),
-    .BEAT_MAX(longint'(bcr_pkg::LANES) * 16 * (bcr_pkg::SYM_MAX + 1) * (bcr_pkg::SYM_MAX + 1)),
+    .BEAT_MAX(longint'(bcr_pkg::LANES) * 8 * (bcr_pkg::SYM_MAX + 1) * (bcr_pkg::SYM_MAX + 1)),
     .BEATS   (bcr_eq_pkg::TB_MAX)
 ) u_acc_sva_b_i (
     .i_clk     (i_clk),
@@ -46,7 +46,7 @@ bind bcr_eq_foe bcr_eq_acc_sva #(
 
 bind bcr_eq_foe bcr_eq_acc_sva #(
     .W       (bcr_eq_pkg::FOE_ACC_W),
-    .BEAT_MAX(longint'(bcr_pkg::LANES) * 16 * (bcr_pkg::SYM_MAX + 1) * (bcr_pkg::SYM_MAX + 1)),
+    .BEAT_MAX(longint'(bcr_pkg::LANES) * 8 * (bcr_pkg::SYM_MAX + 1) * (bcr_pkg::SYM_MAX + 1)),
     .BEATS   (bcr_eq_pkg::TB_MAX)
 ) u_acc_sva_b_q (
     .i_clk     (i_clk),
