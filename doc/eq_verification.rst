@@ -515,8 +515,8 @@ failed ``a_acc_bound`` and ``a_acc_exact``, both within the depth of 5. A
 copy of bcr_eq_foe_term that scales a weight of 2 by 4 failed ``a_term_im``. In
 simulation, a copy of bcr_eq_cov without the clear at later sweeps failed
 ``a_sum_length`` in both simulators, and a copy of bcr_eq_foe without the
-clear of the lag sums after the first pass failed ``a_acc_exact`` in
-Verilator.
+clear of the lag sums after the first pass failed ``a_acc_exact`` in both
+simulators.
 
 Chain
 -----
