@@ -96,6 +96,9 @@ module bcr_eq_gj_row
   end
 
   // difference and row magnitude
+  // Each bit of the magnitude is the XOR of two neighbouring bits of the difference, not of
+  // the bit and the sign. The highest set bit, all that the shift reads, is the same, and the
+  // sign bit then drives no wide fan-out behind the adder.
   prod_t              diff_r[DIM+1];
   logic  [DIFF_MAG_W-1:0]  mag_or_r;
   prod_t              diff[DIM+1];
@@ -106,7 +109,7 @@ module bcr_eq_gj_row
     for (int l = 0; l <= DIM; l++) begin
       diff[l] = (prod_t'(a_high_r[l]) <<< LOW_W) + prod_t'(a_low_r[l]) -
           (prod_t'(b_high_r[l]) <<< LOW_W) - prod_t'(b_low_r[l]);
-      mag_or  = mag_or | (diff[l][DIFF_MAG_W-1:0] ^ {DIFF_MAG_W{diff[l][DIFF_MAG_W]}});
+      mag_or  = mag_or | (diff[l][DIFF_MAG_W-1:0] ^ diff[l][DIFF_MAG_W:1]);
     end
   end
 
