@@ -25,6 +25,10 @@ ci_runs=(
   ". formal/eq_headroom/eq_headroom.sby lag"
   ". formal/eq_headroom/eq_headroom.sby c0"
   ". formal/eq_headroom/eq_headroom.sby term"
+  ". formal/eq_fir/eq_fir.sby banks4"
+  ". formal/eq_fir/eq_fir.sby cover4"
+  ". formal/eq_sched/eq_sched.sby sched64_ci"
+  ". formal/eq_sched/eq_sched.sby cover64"
   ". formal/nco/nco_continuity.sby lanes8"
   ". formal/nco/nco_continuity.sby cover8"
   "formal/xcorr xcorr.sby lag_prod"
@@ -43,6 +47,10 @@ full_runs=(
   "formal/latency latency.sby l32"
   "formal/latency latency.sby cover64"
   ". formal/eq_tags/eq_tags.sby bmc"
+  ". formal/eq_fir/eq_fir.sby banks4_pdr"
+  ". formal/eq_fir/eq_fir.sby zero4"
+  ". formal/eq_sched/eq_sched.sby sched64"
+  ". formal/eq_sched/eq_sched.sby wrap64"
 )
 case $set_name in
   ci) runs=("${ci_runs[@]}") ;;

@@ -11,3 +11,5 @@ dv/eq/unit/solve/standin_taps.sv
 dv/eq/unit/solve/tb.sv
 formal/eq_tags/eq_tags_sva.sv
 formal/eq_tags/eq_tags_bind.sv
+formal/eq_sched/eq_sched_sva.sv
+formal/eq_sched/eq_sched_bind.sv

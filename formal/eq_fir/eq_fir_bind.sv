@@ -1,0 +1,21 @@
+bind bcr_eq_fir bcr_eq_fir_sva u_eq_fir_sva (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_dl_valid (i_dl_valid),
+    .i_dl_data  (i_dl_data),
+    .i_dl_side  (i_dl_side),
+    .i_set_valid(i_set_valid),
+    .i_set      (i_set),
+    .i_set_rec  (i_set_rec),
+    .o_m_tvalid (o_m_tvalid),
+    .o_m_tdata  (o_m_tdata),
+    .o_m_tuser  (o_m_tuser),
+    .o_m_tlast  (o_m_tlast),
+    .o_rec_valid(o_rec_valid),
+    .o_rec      (o_rec),
+    .s1_valid   (s1_valid_r),
+    .s1_taps    (s1_taps_r),
+    .s1_window  (s1_window_r),
+    .s2_valid   (s2_valid_r),
+    .s2_count   (s2_count)
+);
