@@ -182,9 +182,9 @@ module bcr_eq_gj
     end
   end
 
-  // The pivot and the pivot-column entry of each row drive every lane, so each is kept in
-  // COPIES registers beside the store, loaded with the same value and kept apart in synthesis,
-  // to cut the fan-out.
+  // The pivot, the pivot row and the pivot-column entry of each row drive every lane, so each
+  // is kept in COPIES registers beside the store, loaded with the same value and kept apart in
+  // synthesis, to cut the fan-out.
   localparam int COPIES = 8;
 
   // working matrix, stored in place and turned by one row and one column at every pivot so that
@@ -197,6 +197,8 @@ module bcr_eq_gj
   gj_m_t [COPIES-1:0] pivot_copy_r;
   (* keep *)
   gj_m_t [COPIES-1:0] col_copy_r[DIM];
+  (* keep *)
+  gj_m_t [DIM:0] pivot_row_copy_r[COPIES];
   logic mul_en;
   logic sub_en;
   logic write_en;
@@ -216,7 +218,7 @@ module bcr_eq_gj
         .i_sub_en   (sub_en),
         .i_pivot    (pivot_copy_r[(row-1)*COPIES/(DIM-1)]),
         .i_col      (col_copy_r[row]),
-        .i_pivot_row(pivot_row),
+        .i_pivot_row(pivot_row_copy_r[(row-1)*COPIES/(DIM-1)]),
         .i_row      ({aside_r[row], mat_r[row]}),
         .o_row      (row_out[row])
     );
@@ -235,6 +237,12 @@ module bcr_eq_gj
         col_copy_r[row] <= {COPIES{a0_scaled[a0_index(row, 0)]}};
       end
       pivot_copy_r <= {COPIES{a0_scaled[a0_index(0, 0)]}};
+      for (int copy = 0; copy < COPIES; copy++) begin
+        for (int col = 0; col < DIM; col++) begin
+          pivot_row_copy_r[copy][col] <= a0_scaled[a0_index(0, col)];
+        end
+        pivot_row_copy_r[copy][DIM] <= gj_m_t'(1 << ONE_SHIFT);
+      end
     end else if (write_en) begin
       for (int row = 1; row < DIM; row++) begin
         for (int col = 1; col < DIM; col++) begin
@@ -246,6 +254,13 @@ module bcr_eq_gj
       end
       col_copy_r[DIM-1] <= {COPIES{mat_r[0][1]}};
       pivot_copy_r      <= {COPIES{row_out[1][1]}};
+      for (int copy = 0; copy < COPIES; copy++) begin
+        for (int col = 1; col < DIM; col++) begin
+          pivot_row_copy_r[copy][col-1] <= row_out[1][col];
+        end
+        pivot_row_copy_r[copy][DIM-1] <= row_out[1][0];
+        pivot_row_copy_r[copy][DIM]   <= row_out[1][DIM];
+      end
       for (int col = 1; col < DIM; col++) begin
         mat_r[DIM-1][col-1] <= mat_r[0][col];
       end
@@ -319,6 +334,18 @@ module bcr_eq_gj
     @(posedge i_clk) disable iff (!i_rst_n) load_r |-> sh0_value < (1 << GJ_SHIFT_W);
   endproperty
 
+  logic [COPIES-1:0] row_copy_same;
+
+  always_comb begin
+    for (int copy = 0; copy < COPIES; copy++) begin
+      row_copy_same[copy] = (pivot_row_copy_r[copy] == pivot_row);
+    end
+  end
+
+  property p_pivot_row_copies;
+    @(posedge i_clk) disable iff (!i_rst_n) run_r |-> &row_copy_same;
+  endproperty
+
   property p_loop_in_job;
     @(posedge i_clk) disable iff (!i_rst_n) run_r |-> busy_r && !load_r && !take_r;
   endproperty
@@ -333,5 +360,7 @@ module bcr_eq_gj
   assert property (p_sh0_range);
   a_loop_in_job :
   assert property (p_loop_in_job);
+  a_pivot_row_copies :
+  assert property (p_pivot_row_copies);
 
 endmodule
