@@ -408,6 +408,59 @@ Proofs
      - eq_headroom term
      - bounded, 4, which reaches every output of the two-register unit
      - pass
+   * - every beat of a burst, the training included, reaches the lanes with
+       the set that arrived SET_LEAD cycles ahead of the burst's first beat,
+       so a new set never reaches the burst before and the bank in use is
+       never written
+     - ``a_taps_of_burst``
+     - eq_fir banks4, banks4_pdr
+     - bounded, 24, and PDR, unbounded
+     - pass
+   * - the window of every beat is zero before the burst's first symbol,
+       after its last symbol and in the lanes past a partial last beat's
+       count
+     - ``a_window``
+     - eq_fir banks4, banks4_pdr
+     - bounded, 24, and PDR, unbounded
+     - pass
+   * - the lane count at the lanes' output mask is that of the beat, and the
+       output lanes past it are zero
+     - ``a_lane_count``, ``a_out_lanes_zero``
+     - eq_fir banks4, banks4_pdr, zero4
+     - ``a_lane_count`` bounded, 24, and PDR, unbounded, ``a_out_lanes_zero``
+       bounded, 10
+     - pass
+   * - every output beat carries its own burst's start, source, last flag and
+       lane count, and the first one the record sent with the burst's set
+     - ``a_out_side``, ``a_out_rec``
+     - eq_fir banks4, banks4_pdr
+     - bounded, 24, and PDR, unbounded
+     - pass
+   * - the oldest waiting job starts, with its slot, sequence number and
+       settings, in the first cycle x in which the engine is idle and
+       (x - c) + ACQ <= EQ_DELAY_LIMIT, and in no other cycle
+     - ``a_job_start``, ``a_job_deadline``
+     - eq_sched sched64_ci, sched64, wrap64
+     - bounded, 24, 32 and 24
+     - pass
+   * - jobs start in burst order
+     - ``a_job_order``
+     - eq_sched sched64_ci, sched64, wrap64
+     - bounded, 24, 32 and 24
+     - pass
+   * - a waiting job is dropped in the first cycle in which the rule fails,
+       nothing starts in the cycle the oldest job is dropped, and each slot
+       is free exactly from the cycles of the specification
+     - ``a_slot_free``, ``a_no_start_on_drop``
+     - eq_sched sched64_ci, sched64, wrap64
+     - bounded, 24, 32 and 24
+     - pass, the first drop needs about 25 cycles
+   * - a job ends, with its set decided, in cycle x + ACQ, no later than
+       c + EQ_DELAY_LIMIT, when the table pops its burst's descriptor
+     - ``a_decided_in_time``
+     - eq_sched sched64_ci, sched64, wrap64
+     - bounded, 24, 32 and 24
+     - pass, but no job ends within the bound
 
 Tag alignment
 ^^^^^^^^^^^^^
@@ -517,6 +570,175 @@ simulation, a copy of bcr_eq_cov without the clear at later sweeps failed
 ``a_sum_length`` in both simulators, and a copy of bcr_eq_foe without the
 clear of the lag sums after the first pass failed ``a_acc_exact`` in both
 simulators.
+
+Tap banks
+^^^^^^^^^
+
+``formal/eq_fir/eq_fir.sby`` checks bcr_eq_fir at 4 lanes and NTAPS 3. The
+environment sends the delay line's stream: bursts without idle cycles inside,
+first beats 3 cycles apart or more, and one set per burst exactly SET_LEAD
+cycles ahead of its first beat. Resets may come in any cycle, and a stream
+starts anew after one. One-beat bursts, back-to-back bursts, partial and
+truncated last beats and idle cycles are all free. Each set has 3 free bits,
+placed at the top of every one of its taps, and each input symbol has 3 free
+top bits. The bank select and the window move whole words, so a set or a
+symbol in the wrong place shows in any bit, and the narrow values keep the
+search short. The arithmetic of the lanes is not checked.
+
+The checker ``bcr_eq_fir_sva`` keeps the set that is waiting, the set of the
+open burst and its own copy of each beat through the four stages. It
+compares the taps and the window that enter the lanes, the count at the
+output mask, and the output sideband and record. The unit's own assertions
+use implications, which the proof reader does not take, so the sby script
+cuts them from a copy of the file before reading it. Only ``a_out_lanes_zero``
+looks at the lanes' results, which brings every multiplier into the proof, so
+it runs alone in zero4 and the other tasks delete it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - mode
+     - depth
+     - engine
+     - set
+     - seconds
+   * - banks4
+     - bmc
+     - 24
+     - abc bmc3
+     - ``make formal``
+     - 50
+   * - cover4
+     - cover
+     - 16
+     - smtbmc yices
+     - ``make formal``
+     - 4
+   * - banks4_pdr
+     - prove
+     - unbounded
+     - abc pdr
+     - ``make formal-full``
+     - 318
+   * - zero4
+     - bmc
+     - 10
+     - abc bmc3
+     - ``make formal-full``
+     - 76
+
+The times were measured by running sby on each task alone while one other
+proof ran. The cover task reaches a one-beat burst, a partial last beat of one
+lane, and a burst's last beat and the next burst's first beat in adjacent
+stages. Cycle 0 is in reset and a first beat comes no earlier than cycle 3,
+so the bound of 24 covers a few short bursts. zero4's bound of 10 reaches the
+output of a burst's first 3 beats. banks4_pdr proves the properties of banks4
+without a bound, for the narrowed taps and symbols.
+
+Nine copies of bcr_eq_fir, each with one deliberate test bug, failed within
+the bound: the new bank taken one burst late and the set written into the
+bank in use (``a_taps_of_burst``), the previous beat's tail kept across a
+burst boundary, the next burst's head taken into a last beat's window and a
+truncated last beat cut to its lane field (``a_window``), the record taken
+from the bank in use (``a_out_rec``), the truncation ignored at the mask
+(``a_lane_count``), the lane field of a partial last beat sent unchecked
+(``a_out_side``), and every lane kept (``a_out_lanes_zero``, in zero4 at
+depth 9).
+
+The checker is bound into bcr_eq_fir in every build of the filter unit
+testbench, and all 13 tests passed with it in Verilator and in the other
+simulator. The copy that takes the new bank one burst late failed
+``a_taps_of_burst`` in both simulators before the testbench's own compare.
+
+The proof does not cover the lanes' sums, more than one tap copy (COPIES is 1
+below 17 lanes), other lane counts and NTAPS values, and streams longer than
+the bound.
+
+Acquisition deadline
+^^^^^^^^^^^^^^^^^^^^
+
+``formal/eq_sched/eq_sched.sby`` checks bcr_eq_sched at 64 lanes, NTAPS 3,
+T_MAX 128 and M_MAX 4. T then takes the values 64 and 128, with ACQ of 95 and
+98 cycles, EQ_DELAY_LIMIT is 120 and the time base has 9 bits. The
+environment sends descriptors and training reports as bcr_eq_ingress does
+(proved in the ingress proof): a time base that counts from a fixed value,
+descriptors two cycles after the first beat and 3 cycles apart or more,
+sequence numbers from zero after reset, the admission into the lower slot
+that was free in the cycle before, legal T and M, and one training report
+per burst after its descriptor and no later than the next one, cut short or
+not. A report may come earlier than a real training allows. Resets may come
+in any cycle. wrap64 starts the time base at 500, so that it wraps at cycle
+12.
+
+The checker ``bcr_eq_sched_sva`` keeps each slot's burst, with its first-beat
+cycle c and its job length from ``acq_cycles``, and the engine's end cycle. It
+applies the rules of the interface specification (Admission, jobs and busy)
+to decide the start, the drops and the free slots in every cycle and compares
+them with the unit's outputs. The unit's own assertions are cut from a copy
+as in the filter proof.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - mode
+     - depth
+     - engine
+     - set
+     - seconds
+   * - sched64_ci
+     - bmc
+     - 24
+     - abc bmc3
+     - ``make formal``
+     - 83
+   * - cover64
+     - cover
+     - 32
+     - smtbmc yices
+     - ``make formal``
+     - 20
+   * - sched64
+     - bmc
+     - 32
+     - abc bmc3
+     - ``make formal-full``
+     - 299
+   * - wrap64
+     - bmc
+     - 24
+     - abc bmc3
+     - ``make formal-full``
+     - 77
+
+The times were measured by running sby on each task alone while one other
+proof ran. The search grows by about 1.15 times with each cycle. A PDR run of
+an earlier set-up (16 lanes, a free start of the time base) gave no answer in
+12 minutes, so the proof is bounded. The cover task reaches a job that runs
+while another waits (cycle 7), a drop (cycle 24) and a burst admitted into
+the dropped slot with its first beat one cycle after the drop (cycle 29), so
+sched64_ci stops one cycle short of the first drop.
+
+The bound is too short for a job to end, because ACQ is at least 95 cycles.
+``a_decided_in_time`` is therefore checked within the bound only in that no
+job ends early, and the end of a job in cycle x + ACQ is checked in
+simulation. Within sched64's bound a job can be dropped and its slot taken
+again, with T of 64 and 128. Two waiting jobs, where the younger one can be
+dropped while the older one starts, need a job to end and are also left to
+simulation.
+
+Four copies of bcr_eq_sched, each with one deliberate test bug, failed: the
+deadline one cycle late (``a_job_deadline`` at depth 24), the deadline one
+cycle early and the oldest slot taken whether it waits or not
+(``a_job_start`` at depth 24), and a dropped slot never freed
+(``a_slot_free`` at depth 32). A copy whose jobs take ACQ + 1 cycles passed
+the bounded check, as no job ends within it.
+
+The checker is bound into bcr_eq_sched in every build of the solve unit
+testbench, and all 18 tests passed with it in Verilator and in the other
+simulator. The copy whose jobs take ACQ + 1 cycles failed
+``a_decided_in_time`` in the solve test deadline_1 in both simulators.
 
 Chain
 -----
