@@ -302,11 +302,15 @@ At T = 512 and M = 16 it is 196 cycles.
   next job can start, and its slot is free for a burst whose first beat
   comes in cycle x + ACQ or later. Its set is decided by cycle x + ACQ.
 
-A burst that finds the engine idle has its set decided
+A burst that finds the engine idle has its set decided at the latest
 ELIGIBLE_LAT + ACQ cycles after the training's last beat, 200 at T = 512 and
-M = 16. The sustained rate is one solved burst per ACQ(T, M) cycles. Faster
-bursts fall back with reason busy, except that a burst that arrives while a
-job runs can wait in the second slot.
+M = 16, when its job ends. The set itself can be complete a few cycles before
+that. The highest sustained rate is one solved burst per ACQ(T, M) cycles,
+reached with trained bursts that come ACQ cycles apart. Faster bursts fall
+back with reason busy, except that a burst that arrives while a job runs can
+wait in the second slot, so the rate of solved bursts depends on the arrival
+pattern (one per 208 cycles in production with bursts two idle beats apart,
+by the rules above).
 
 Registers
 ---------
