@@ -309,8 +309,7 @@ that. The highest sustained rate is one solved burst per ACQ(T, M) cycles,
 reached with trained bursts that come ACQ cycles apart. Faster bursts fall
 back with reason busy, except that a burst that arrives while a job runs can
 wait in the second slot, so the rate of solved bursts depends on the arrival
-pattern (one per 208 cycles in production with bursts two idle beats apart,
-by the rules above).
+pattern.
 
 Registers
 ---------
