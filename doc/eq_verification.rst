@@ -856,7 +856,13 @@ the bounded check, as no job ends within it.
 The checker is bound into bcr_eq_sched in every build of the solve unit
 testbench, and all 18 tests passed with it in Verilator and in the other
 simulator. The copy whose jobs take ACQ + 1 cycles failed
-``a_decided_in_time`` in the solve test deadline_1 in both simulators.
+``a_decided_in_time`` in the solve test deadline_1 in both simulators. A
+second job starts no earlier than ACQ cycles after the first, so
+``a_job_order`` cannot fail within the bound. A copy that sends the other
+slot's sequence number with a job failed it in the solve test mixed_1 in both
+simulators. Because a running job keeps its slot until it ends, two jobs never
+wait at once, and the choice of the older one is reached only when the older
+burst is still training.
 
 Chain
 -----
