@@ -860,9 +860,9 @@ simulator. The copy whose jobs take ACQ + 1 cycles failed
 second job starts no earlier than ACQ cycles after the first, so
 ``a_job_order`` cannot fail within the bound. A copy that sends the other
 slot's sequence number with a job failed it in the solve test mixed_1 in both
-simulators. Because a running job keeps its slot until it ends, two jobs never
-wait at once, and the choice of the older one is reached only when the older
-burst is still training.
+simulators. Because a running job keeps its slot until it ends, and a burst's
+training report comes before the next descriptor, two jobs never wait at
+once, so the choice of the older one is not exercised.
 
 Chain
 -----
