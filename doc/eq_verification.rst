@@ -567,8 +567,10 @@ Proofs
      - bounded, 24, 32 and 24
      - pass
    * - a waiting job is dropped in the first cycle in which the rule fails,
-       nothing starts in the cycle the oldest job is dropped, and each slot
-       is free exactly from the cycles of the specification
+       nothing starts in the cycle the oldest job is dropped, and a slot is
+       free two cycles after a drop and one cycle after a job's end or a cut
+       training's report, so a burst whose first beat comes one cycle after
+       the drop or in cycle x + ACQ can take it
      - ``a_slot_free``, ``a_no_start_on_drop``
      - eq_sched sched64_ci, sched64, wrap64
      - bounded, 24, 32 and 24
