@@ -875,7 +875,7 @@ directly, both blocks share one clock and one reset, and each block has its
 own APB requester and the port checker of its own top-level testbench. Both
 blocks are built at 16 lanes (``rtl/bcr_l16.f`` with the equalizer's files),
 because the production build of the two together had not finished compiling
-after 15 minutes on the loaded CI machine. The 16-lane build takes about
+after 15 minutes on a machine loaded with other jobs. The 16-lane build takes about
 6 minutes.
 
 The generator ``chaingen.py`` sends six bursts from six sources through the
@@ -941,8 +941,11 @@ tests. The equalizer's job starts are internal and are not compared here.
 What is not checked
 -------------------
 
-* Of the equalizer, only bcr_eq_ingress has a proof, and only within the
-  limits listed under Formal proof.
+* The proofs hold within the limits listed with each of them under Proofs.
+  The set properties of the tag alignment, the end of a job in its
+  deadline and the order of two waiting jobs are checked in simulation only.
+* The chain of the two blocks runs at 16 lanes, with six trained bursts and
+  one seed. The production build of the chain was not run.
 * The model lists no ``o_irq`` cycles, so the interrupt is checked at STATUS
   reads and while IRQ_EN is zero, not cycle by cycle. Reads of a counter or of
   STATUS within 8 cycles of an event that changes it are not compared,
