@@ -94,11 +94,29 @@ SYNTH_ENV = SYNTH_TOP='$(SYNTH_TOP)' SYNTH_FILES='$(SYNTH_FILES)' SYNTH_SDC='$(S
 	SYNTH_CELL_LIBS='$(SYNTH_CELL_LIBS)' SYNTH_MACRO_LIBS='$(SYNTH_MACRO_LIBS)' \
 	SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_THREADS='$(SYNTH_THREADS)' SYNTH_MARGIN='$(SYNTH_MARGIN)'
 
-synth:
+# the equalizer's settings over those of Bursa-CR
+SYNTH_EQ_ENV = $(SYNTH_ENV) SYNTH_TOP='$(SYNTH_EQ_TOP)' SYNTH_FILES='$(SYNTH_EQ_FILES)' \
+	SYNTH_SDC='$(SYNTH_EQ_SDC)' SYNTH_UNITS='$(SYNTH_EQ_UNITS)' SYNTH_BUILT_ONCE='$(SYNTH_EQ_BUILT_ONCE)' \
+	SYNTH_KEEPS='$(SYNTH_EQ_KEEPS)'
+
+.PHONY: synth-cr synth-eq
+
+# both blocks, each into its own folder
+synth: synth-cr synth-eq
+
+synth-cr:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 2; }
 	@mkdir -p $(SYNTH_OUT)
 	$(SYNTH_ENV) SYNTH_OUT='$(SYNTH_OUT)' \
 	gatesyn tools/synth.tcl 2> $(SYNTH_OUT)/synth.log || { tail -n 20 $(SYNTH_OUT)/synth.log; exit 1; }
+
+synth-eq:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 2; }
+	@mkdir -p $(SYNTH_EQ_OUT)
+	@start=$$(date +%s); \
+	$(SYNTH_EQ_ENV) SYNTH_OUT='$(SYNTH_EQ_OUT)' \
+	gatesyn tools/synth.tcl 2> $(SYNTH_EQ_OUT)/synth.log || { tail -n 20 $(SYNTH_EQ_OUT)/synth.log; exit 1; }; \
+	echo "synth-eq: $$(( $$(date +%s) - start )) s"
 
 # gate-level simulation, settings in dv/gate/gate.mk: the build synthesized with the settings
 # above, its modules renamed, and one top-level test run on it from X with +x_checks

@@ -22,12 +22,12 @@ proc optional_setting {name default} {
     return [string trim $env($name)]
 }
 
-# file list: one path a line, // comments
-proc read_file_list {path} {
+# file list: one path a line, // comments, nested -f lists and +define+NAME=VALUE
+proc read_file_list {path sources_name defines_name} {
+    upvar 1 $sources_name sources $defines_name defines
     if {![file isfile $path]} {
         fail "no such file list: $path"
     }
-    set sources {}
     set channel [open $path r]
     set number 0
     while {[gets $channel line] >= 0} {
@@ -37,19 +37,19 @@ proc read_file_list {path} {
         if {$line eq ""} {
             continue
         }
-        if {[string match {[-+]*} $line] || [llength $line] != 1} {
-            fail "$path:$number: only plain source paths are read here: $line"
-        }
-        if {![file isfile $line]} {
+        if {[regexp {^\+define\+([A-Za-z_][A-Za-z0-9_]*=[^+\s]+)$} $line -> define]} {
+            lappend defines $define
+        } elseif {[regexp {^-f\s+(\S+)$} $line -> nested]} {
+            read_file_list $nested sources defines
+        } elseif {[string match {[-+]*} $line] || [llength $line] != 1} {
+            fail "$path:$number: line not understood: $line"
+        } elseif {![file isfile $line]} {
             fail "$path:$number: no such source: $line"
+        } else {
+            lappend sources $line
         }
-        lappend sources $line
     }
     close $channel
-    if {[llength $sources] == 0} {
-        fail "$path lists no sources"
-    }
-    return $sources
 }
 
 proc read_text {path} {
@@ -74,6 +74,11 @@ set dont_use [setting SYNTH_DONT_USE]
 set threads [setting SYNTH_THREADS]
 set margin [setting SYNTH_MARGIN]
 set defines [optional_setting SYNTH_DEFINES {}]
+set built_once [optional_setting SYNTH_BUILT_ONCE {}]
+set keeps [optional_setting SYNTH_KEEPS ignore]
+if {$keeps ni {ignore honour}} {
+    fail "SYNTH_KEEPS is $keeps, not ignore or honour"
+}
 set timing_rule [optional_setting SYNTH_TIMING fail]
 if {$timing_rule ni {fail report}} {
     fail "SYNTH_TIMING is $timing_rule, not fail or report"
@@ -94,19 +99,33 @@ read_liberty {*}$cell_libs
 read_liberty {*}$macro_libs
 set_dont_use $dont_use
 
-# The register copies that the RTL keeps apart serve placement, which this netlist never gets,
+# The register copies that Bursa-CR keeps apart serve placement, which this netlist never gets,
 # and keeping them here left paths of other units short of time.
-set_design_rules -ignore_keeps
+if {$keeps eq "ignore"} {
+    set_design_rules -ignore_keeps
+}
 
-# design, with the defines of a smaller build
-foreach define $defines {
+# design, with the defines of a smaller build and those of the file list
+set sources {}
+set list_defines {}
+read_file_list $file_list sources list_defines
+if {[llength $sources] == 0} {
+    fail "$file_list lists no sources"
+}
+foreach define [concat $defines $list_defines] {
     if {![regexp {^[A-Za-z_][A-Za-z0-9_]*=\S+$} $define]} {
         fail "SYNTH_DEFINES holds $define, not NAME=VALUE"
     }
     read_rtl -define $define
 }
-read_rtl -top $top {*}[read_file_list $file_list]
+read_rtl -top $top {*}$sources
 set_keep_hierarchy $units
+
+# A module repeated many times may be built once, with the ports of its text,
+# and placed at each instance, which keeps a large design within memory.
+if {[llength $built_once] > 0} {
+    set_keep_hierarchy -ports $built_once
+}
 set_design_rules -same_polarity
 set_reset_inputs $reset
 set_thread_count $threads
@@ -117,9 +136,10 @@ set_layout_estimate -figures {pin_trees 4}
 
 read_sdc $sdc
 
-# kept instances are gone from queries once synthesized
+# kept instances are gone from queries once synthesized, and a unit may lie
+# inside another
 array set unit_of {}
-foreach cell [get_cells -filter "is_hierarchical == true" *] {
+foreach cell [get_cells -hierarchical -filter "is_hierarchical == true" *] {
     set unit [get_property $cell ref_name]
     if {$unit in $units} {
         if {[info exists unit_seen($unit)]} {
@@ -153,12 +173,14 @@ array set endpoints {}
 foreach pin [all_registers -data_pins] {
     set name [get_full_name $pin]
     set owner top
-    set slash [string first / $name]
-    if {$slash > 0} {
-        set head [string range $name 0 [expr {$slash - 1}]]
+    set parts [lrange [split $name /] 0 end-2]
+    while {[llength $parts] > 0} {
+        set head [join $parts /]
         if {[info exists unit_of($head)]} {
             set owner $unit_of($head)
+            break
         }
+        set parts [lrange $parts 0 end-1]
     }
     lappend endpoints($owner) $pin
 }
@@ -178,8 +200,9 @@ foreach unit [concat $units top] {
 write_netlist $out/$top.v
 
 # summary, read back from the reports
-proc module_section {text module macros} {
-    set pattern "=== $module ===\n(.*?)Chip area for module '\\\\?$module': (\[0-9.\]+)\n"
+proc module_section {text module macros built_once} {
+    set name [regsub -all {[][$\\.]} $module {\\&}]
+    set pattern "=== $name ===\n(.*?)Chip area for module '\\\\?$name': (\[0-9.\]+)\n"
     if {![regexp $pattern $text -> body area]} {
         fail "cells.txt has no section for $module"
     }
@@ -192,7 +215,19 @@ proc module_section {text module macros} {
             incr macro_count $count
         }
     }
-    return [list [expr {$cells - $macro_count}] $macro_count $area]
+    set cells [expr {$cells - $macro_count}]
+
+    # modules built once count at each of their instances
+    foreach {-> count child} [regexp -all -inline {\n\s*(\d+)\s+-\s+(\S+)} "\n$body"] {
+        if {[regsub {\$\d+$} $child {}] ni $built_once} {
+            continue
+        }
+        lassign [module_section $text $child $macros $built_once] child_cells child_macros child_area
+        set cells [expr {$cells + $count * $child_cells}]
+        incr macro_count [expr {$count * $child_macros}]
+        set area [expr {$area + $count * $child_area}]
+    }
+    return [list $cells $macro_count $area]
 }
 
 proc worst_endpoint {text unit} {
@@ -233,9 +268,9 @@ set rows {}
 set failing 0
 foreach unit [concat $units top] {
     if {$unit eq "top"} {
-        lassign [module_section $cell_text $top $macros] cells macro_count area
+        lassign [module_section $cell_text $top $macros $built_once] cells macro_count area
     } else {
-        lassign [module_section $cell_text $unit $macros] cells macro_count area
+        lassign [module_section $cell_text $unit $macros $built_once] cells macro_count area
     }
     set text [read_text $out/paths_$unit.txt]
     lassign [worst_endpoint $text $unit] slack start end
