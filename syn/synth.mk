@@ -1,3 +1,4 @@
+# Bursa-CR
 SYNTH_TOP := bcr_top
 SYNTH_FILES := rtl/bcr.f
 SYNTH_SDC := syn/bcr_top.sdc
@@ -6,6 +7,25 @@ SYNTH_OUT := build/synth
 
 # units reported apart, each kept as its own module
 SYNTH_UNITS := bcr_ingress bcr_pow4 bcr_xcorr bcr_solve bcr_nco bcr_cpe bcr_sync bcr_egress bcr_regs
+
+# Bursa-EQ, with the corner, libraries and margin below
+SYNTH_EQ_TOP := bcr_eq_top
+SYNTH_EQ_FILES := rtl/bcr_eq.f
+SYNTH_EQ_SDC := syn/bcr_eq_top.sdc
+SYNTH_EQ_OUT := build/synth_eq
+
+# bcr_eq_sched, bcr_eq_gj, bcr_eq_taps and bcr_eq_table lie inside bcr_eq_solve
+SYNTH_EQ_UNITS := bcr_eq_ingress bcr_eq_foe bcr_eq_cov bcr_eq_solve bcr_eq_sched bcr_eq_gj \
+	bcr_eq_taps bcr_eq_table bcr_eq_fir bcr_eq_regs
+
+# The 64 filter lanes are one module built once and placed at every lane. Built
+# flat, the block held 17 GB and had not finished after 25 minutes.
+SYNTH_EQ_BUILT_ONCE := bcr_eq_fir_lane
+
+# The copies of the pivot, the pivot row and the pivot-column entries in
+# bcr_eq_gj exist to cut the fan-out into the row multipliers, so they stay
+# apart here, as they are in a layout.
+SYNTH_EQ_KEEPS := honour
 
 # slow corner, regular threshold cells
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
