@@ -56,8 +56,12 @@ COVERAGE ?= 1
 # the equalizer's top-level builds take several minutes each on a loaded machine
 BUILD_TIMEOUT ?= 2400
 
+# the accuracy tests run some 40,000 cycles of the production build and took up to 271 s on a
+# loaded machine
+TEST_TIMEOUT ?= 900
+
 test:
-	python3 tools/run_tests.py --sim $(SIM) --build-timeout $(BUILD_TIMEOUT) --build $(TEST_BUILD) $(if $(filter 1,$(COVERAGE)),--coverage) $(TESTS)
+	python3 tools/run_tests.py --sim $(SIM) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) --build $(TEST_BUILD) $(if $(filter 1,$(COVERAGE)),--coverage) $(TESTS)
 
 # coverage of rtl/ and the cover points from the coverage.dat of every Verilator test
 coverage:
