@@ -58,18 +58,14 @@ module bcr_eq_cov_target
     ref_r <= i_ref;
   end
 
-  // (A (+-c) + A (+-s) + 2^10) >>> 11, with each negation as an inversion plus A
+  // (A ((+-c) + (+-s)) + 2^10) >>> 11, with each negation as an inversion plus one
   function automatic sum_t rotate(input logic [AMP_W-1:0] amp, input logic [LUT_W-1:0] c,
                                   input logic neg_c, input logic [LUT_W-1:0] s, input logic neg_s);
-    sum_t amp_wide;
-    sum_t c_wide;
-    sum_t s_wide;
+    logic signed [LUT_W+1:0] pair;
     sum_t sum;
-    amp_wide = sum_t'(amp);
-    c_wide = sum_t'(signed'(c ^ {LUT_W{neg_c}}));
-    s_wide = sum_t'(signed'(s ^ {LUT_W{neg_s}}));
-    sum = amp_wide * c_wide + amp_wide * s_wide + (neg_c ? amp_wide : '0)
-        + (neg_s ? amp_wide : '0) + sum_t'(1 << (T_SHIFT - 1));
+    pair = (LUT_W + 2)'(signed'(c ^ {LUT_W{neg_c}})) + (LUT_W + 2)'(signed'(s ^ {LUT_W{neg_s}}))
+         + (LUT_W + 2)'(neg_c) + (LUT_W + 2)'(neg_s);
+    sum = sum_t'(amp) * sum_t'(pair) + sum_t'(1 << (T_SHIFT - 1));
     return sum >>> T_SHIFT;
   endfunction
 
