@@ -190,8 +190,11 @@ below gives the failing case, the change made and the test that covers it.
        and a shift (3 cycles). The reciprocals of the final pivots follow the
        loop. The job length ACQ(T, M) and the delay line are derived from
        these budgets in ``bcr_eq_pkg`` with elaboration checks.
-     - eq/unit/gj/random_1 (result within GJ_LAT), every eq/top test (job
-       start cycles against the model)
+     - eq/top/latency (every set in the buffer 197 cycles after the
+       training's last beat and the job ended at 200, against 224, with a
+       228-beat delay line), eq/unit/gj/random_1 (result within GJ_LAT),
+       every eq/top test (job start cycles against the model), make synth-eq
+       (the elimination within the clock before layout)
    * - EQ-DR-02
      - Burst A trains on bank 0. Software switches to bank 1 and rewrites
        bank 0 while A's job still reads it. One beat in eight of P uses the
@@ -217,4 +220,5 @@ below gives the failing case, the change made and the test that covers it.
      - serious
      - The output ports equal Bursa-CR's input ports. The record leaves on
        its own sideband with the burst's first beat.
-     - every eq/top test (``o_rec`` on every burst)
+     - every eq/top test (``o_rec`` on every burst), chain (the
+       equalizer's output ports drive Bursa-CR's input ports)
