@@ -13,6 +13,7 @@ rtl/bcr_ram_1p.sv
 // helper modules shared by several units
 rtl/bcr_cordic.sv
 rtl/bcr_side_pipe.sv
+rtl/bcr_apb_front.sv
 
 // units, each after its own helper modules
 rtl/bcr_delay_line.sv

@@ -12,6 +12,7 @@ rtl/bcr_ram_1p.sv
 // modules shared with Bursa-CR
 rtl/bcr_cordic.sv
 rtl/bcr_side_pipe.sv
+rtl/bcr_apb_front.sv
 rtl/bcr_delay_line.sv
 rtl/bcr_framer.sv
 rtl/bcr_nco_phase.sv
