@@ -1,0 +1,303 @@
+Bursa-TR microarchitecture
+==========================
+
+Bursa-TR is built from six units under ``bcr_tr_top``. bcr_tr_ingress
+registers the input, counts time, checks and queues the grants, hands each
+window to the detector at its span's first beat and writes every beat to the
+fixed delay line. bcr_tr_detect correlates every candidate of a window with
+the captured pattern and decides the burst. bcr_tr_timing forms the clock
+tone of every input beat, keeps a history of it and, once a burst is decided,
+turns the smoothed tone of each of its beats into a phase, a shift and a
+coefficient phase. bcr_tr_interp reads the delayed beats, picks each output
+beat's samples and interpolates them, and bcr_tr_egress frames the output and
+sends the records. bcr_tr_regs holds the registers and counters.
+``bcr_tr_pkg`` holds the parameters and types. The RAM wrappers, the delay
+line, the CORDIC and the APB front end are shared with the other blocks.
+
+::
+
+                 +--> bcr_tr_detect (Z, C, E, peak, fine) ----+ dec
+   AXI4-S in     |                                            v
+   bcr_tr_ingress+--> bcr_tr_timing (tone, history, engine) --+ desc, phase queues
+   (time, grants,|                                            v
+    delay line)  +--> delay line ----------------------> bcr_tr_interp --> bcr_tr_egress --> AXI4-S out
+   grants                                                                                    + records
+   APB4 <-> bcr_tr_regs (configuration, pattern, counters, interrupt)
+
+Pipeline and fixed delay
+------------------------
+
+Every cycle below is counted from the input port: ``cyc(b)`` is the cycle in
+which input beat b is there. The budget in ``bcr_tr_pkg`` fixes when each unit
+hands over, so the output timing of the interface specification holds in
+every build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - hand-over
+     - cycle
+   * - input beat b on the beat stream (``o_beat``)
+     - ``cyc(b) + 1``
+   * - window start (``o_win_start`` with the grant), with beat FB on the
+       beat stream
+     - ``cyc(FB) + 1``
+   * - decision ``dec`` of a window whose last candidate lies in beat c
+     - at most ``cyc(c + TR_LOOKAHEAD) + TR_DET_PIPE``
+   * - tone fields of beat b inside bcr_tr_timing
+     - at most ``cyc(b + 1) + TR_TONE_PIPE``
+   * - engine works on burst beat b (window sum, determinant, CORDIC, rule)
+     - starts ``cyc(b) + TR_ENGINE_LAG``
+   * - phase entry of burst beat b, and the descriptor with beat B, in their
+       queues
+     - at most ``cyc(b) + TR_ENGINE_LAG + TR_ENGINE_PIPE``
+   * - delayed beat b (``o_dl_beat``)
+     - ``cyc(b) + TR_DL_CYCLES``
+   * - output beat j into bcr_tr_egress
+     - ``cyc(g_j) + TR_DL_CYCLES + TR_INTERP_PIPE``
+   * - output beat j at the port
+     - ``cyc(g_j) + TR_LATENCY``
+
+TR_ENGINE_LAG = TR_WIN_BEATS_MAX + TR_LOOKAHEAD + TR_DET_PIPE + 2 (20 in the
+production build), because a burst's first beat B can lie TR_WIN_BEATS_MAX
+beats before the beat of the window's last candidate, whose decision comes
+TR_LOOKAHEAD + TR_DET_PIPE cycles after it. It also exceeds TR_H_MAX + 1 +
+TR_TONE_PIPE, so the tone of beat b + H is there when the engine works on
+beat b. Because g_0 >= B + 1, TR_DL_CYCLES = TR_ENGINE_LAG + TR_ENGINE_PIPE +
+1 brings the delayed beat g_j to the interpolator no earlier than the phase
+entry of burst beat B + j. TR_LATENCY = TR_DL_CYCLES + TR_INTERP_PIPE +
+TR_EGRESS_PIPE = 54, within TR_LATENCY_MAX = 62, so that every symbol leaves
+at most 64 cycles after its input beat. bcr_tr_top checks both at
+elaboration.
+
+Because the engine runs a fixed TR_ENGINE_LAG behind the input and spans are
+at least TR_SPAN_GAP beats apart, two bursts never need the engine in one
+cycle. A descriptor lives from its burst's first engine cycle to its last
+output beat, at most ``J + 2`` cycles, so TR_DESC_DEPTH = 4 holds every
+descriptor at the closest grant spacing. A phase entry waits at most
+``TR_DL_CYCLES + 3 - TR_ENGINE_LAG`` cycles, which sets TR_PHASE_DEPTH (32).
+Both queues carry overflow and underflow assertions.
+
+Unit ports
+----------
+
+The ports of every unit are fixed below. Types are those of ``bcr_tr_pkg``.
+
+.. code-block:: systemverilog
+
+   module bcr_tr_ingress (
+       input  logic                     i_clk,
+       input  logic                     i_rst_n,
+       input  logic                     i_s_tvalid,
+       input  tr_beat_t                 i_s_tdata,
+       input  logic                     i_g_tvalid,
+       input  tr_grant_t                i_g_tdata,
+       output logic                     o_g_tready,
+       output logic [TR_TS_W-1:0]       o_now,         // timestamp at the port
+       output logic                     o_beat_valid,  // low only after reset
+       output tr_beat_t                 o_beat,        // beat b in cyc(b) + 1
+       output logic [TR_BEAT_IDX_W-1:0] o_beat_idx,
+       output logic                     o_win_start,   // with beat FB on o_beat
+       output tr_win_t                  o_win,
+       output logic                     o_dl_valid,
+       output tr_beat_t                 o_dl_beat,     // beat b in cyc(b) + TR_DL_CYCLES
+       output logic [TR_BEAT_IDX_W-1:0] o_dl_idx,
+       output tr_events_t               o_events       // grant, refusals, gap
+   );
+
+   module bcr_tr_detect (
+       input  logic                     i_clk,
+       input  logic                     i_rst_n,
+       input  logic                     i_beat_valid,
+       input  tr_beat_t                 i_beat,
+       input  logic [TR_BEAT_IDX_W-1:0] i_beat_idx,
+       input  logic                     i_win_start,
+       input  tr_win_t                  i_win,
+       input  logic [TR_PAT_W-1:0]      i_pattern,     // active pattern
+       input  logic [TR_THR_W-1:0]      i_thr,
+       input  logic [TR_H_W-1:0]        i_half,
+       input  logic [TR_LEVEL_W-1:0]    i_level,
+       output logic                     o_dec_valid,
+       output tr_dec_t                  o_dec,
+       output tr_events_t               o_events       // found, not_found
+   );
+
+   module bcr_tr_timing (
+       input  logic                     i_clk,
+       input  logic                     i_rst_n,
+       input  logic                     i_beat_valid,
+       input  tr_beat_t                 i_beat,
+       input  logic [TR_BEAT_IDX_W-1:0] i_beat_idx,
+       input  logic                     i_dec_valid,
+       input  tr_dec_t                  i_dec,
+       output logic                     o_desc_valid,
+       output tr_desc_t                 o_desc,
+       input  logic                     i_desc_pop,
+       output logic                     o_phase_valid,
+       output tr_phase_t                o_phase,
+       input  logic                     i_phase_pop
+   );
+
+   module bcr_tr_interp (
+       input  logic                     i_clk,
+       input  logic                     i_rst_n,
+       input  logic                     i_dl_valid,
+       input  tr_beat_t                 i_dl_beat,
+       input  logic [TR_BEAT_IDX_W-1:0] i_dl_idx,
+       input  logic                     i_desc_valid,
+       input  tr_desc_t                 i_desc,
+       output logic                     o_desc_pop,
+       input  logic                     i_phase_valid,
+       input  tr_phase_t                i_phase,
+       output logic                     o_phase_pop,
+       output logic                     o_valid,       // TR_INTERP_PIPE after g_j
+       output beat_t                    o_beat,
+       output tr_side_t                 o_side
+   );
+
+   module bcr_tr_egress (
+       input  logic                     i_clk,
+       input  logic                     i_rst_n,
+       input  logic                     i_valid,
+       input  beat_t                    i_beat,
+       input  tr_side_t                 i_side,
+       output logic                     o_m_tvalid,
+       output logic [BEAT_W-1:0]        o_m_tdata,
+       output logic [TUSER_IN_W-1:0]    o_m_tuser,
+       output logic                     o_m_tlast,
+       output logic                     o_srec_valid,
+       output logic [TR_SREC_W-1:0]     o_srec,
+       output logic                     o_erec_valid,
+       output logic [TR_EREC_W-1:0]     o_erec,
+       output tr_events_t               o_events       // limit
+   );
+
+   module bcr_tr_regs (
+       input  logic                     i_clk,
+       input  logic                     i_rst_n,
+       // APB4 as at the top, through bcr_apb_front
+       input  logic [TR_TS_W-1:0]       i_now,
+       input  tr_events_t               i_events,      // OR of the units' events
+       output logic [TR_THR_W-1:0]      o_thr,
+       output logic [TR_LEVEL_W-1:0]    o_level,
+       output logic [TR_H_W-1:0]        o_half,
+       output logic [TR_PAT_W-1:0]      o_pattern,     // active pattern
+       output logic                     o_irq
+   );
+
+The descriptor carries the burst's start record, its first output beat g_0
+(``first_out``) and L. The phase entry of each output beat carries its shift,
+its coefficient phase, the drift and the drift-limit flag so far, and
+``last`` on the burst's last beat. The interpolator starts a burst when the
+delayed beat's index equals ``first_out`` of the head descriptor, pops one
+phase entry with every output beat and the descriptor with the last. It
+keeps the two delayed beats before the current one, so its three-beat window
+is ``g_j - 2`` to ``g_j``. The side information travels with each beat to
+the egress, which sends the start record with the first beat and the end
+record, taken from the last phase entry, with the last.
+
+bcr_tr_ingress
+--------------
+
+The grant queue holds TR_GRANTS accepted grants in flops with their sequence
+numbers and span beats. The checks of a taken grant run in its cycle against
+the last accepted grant's T0 and LB, which are held apart from the queue, so
+a refusal never waits. The delay line is ``bcr_delay_line`` with
+TR_DL_CYCLES - 1 words of TR_BEAT_W bits plus the beat index, written every
+cycle from the registered input beat.
+
+bcr_tr_detect
+-------------
+
+The detector keeps the samples of the last TR_LOOKAHEAD + 1 beats. Each
+cycle it forms Z and e of the newest samples, and the 2 LANES candidates of
+the beat TR_LOOKAHEAD beats back as adder trees over the weights of the
+captured pattern: each term of C is a sum or difference of Re Z and Im Z
+with factors 0, 1 or 2. The metrics P of a beat's candidates, with the last
+of the previous beat and the first of the next, feed a running peak that is
+reset at the window's first candidate. The threshold product and the fine
+position's restoring division run once, after the window's last candidate.
+The settings of a window are captured with ``i_win_start`` and held with the
+window until its decision leaves.
+
+bcr_tr_timing
+-------------
+
+The tone unit forms the ten sums of every input beat and writes them into a
+history of TR_HIST_BEATS beats (32). The engine works on one burst beat a
+cycle: it reads the history over the beat's clipped smoothing window, sums,
+normalizes, forms the trace and the determinant, runs two CORDICs, applies
+the phase rule, unwraps, limits the drift and forms the shift and the
+coefficient phase of the output beat. The unwrap is a one-cycle recurrence
+on the previous beat's phase. With the burst's first beat the engine also
+forms m0, g_0, the offset and the gain (reciprocal square root by table and
+one Newton step), and pushes the descriptor.
+
+bcr_tr_interp
+-------------
+
+Per output beat the gain scales the eight coefficients of the beat's phase,
+the shifter picks 2 LANES + 6 samples of each polarization from the three
+beats by the entry's shift, and every lane forms its 8-tap sums for I and Q
+of X and Y, with one carry-propagate add each, before rounding and
+saturation. A cycle outside a burst leaves with ``o_valid`` low.
+
+bcr_tr_egress
+-------------
+
+The egress registers the beat, zeroes the lanes past ``lanes`` in the last
+beat, forms ``tuser`` and ``tlast``, and drives both records and their valids
+from the side information.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - unit
+     - words x bits (production)
+     - kind
+   * - delay line
+     - bcr_tr_ingress
+     - 44 x (5,120 + 26)
+     - RAM macros behind ``bcr_delay_line``
+   * - tone history
+     - bcr_tr_timing
+     - 32 x 290
+     - flops
+   * - descriptor and phase queues
+     - bcr_tr_timing
+     - 4 descriptors, 32 phase entries
+     - flops
+   * - coefficient table
+     - bcr_tr_interp
+     - 64 x 8 x 12
+     - constant
+   * - grant queue
+     - bcr_tr_ingress
+     - 16 x (64 + 8 + 2 x 26)
+     - flops
+
+Builds
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - file list
+     - LANES, TR_W_MAX, TR_D
+   * - production
+     - ``rtl/bcr_tr.f``
+     - 64, 128, 128
+   * - tr_l16
+     - ``rtl/bcr_tr_l16.f``
+     - 16, 32, 32
+   * - tr_w32
+     - ``rtl/bcr_tr_w32.f``
+     - 64, 32, 128
+   * - tr_d32
+     - ``rtl/bcr_tr_d32.f``
+     - 64, 128, 32

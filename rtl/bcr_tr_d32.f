@@ -1,0 +1,2 @@
++define+BCR_TR_D=32
+-f rtl/bcr_tr.f

@@ -1,0 +1,2 @@
++define+BCR_TR_W_MAX=32
+-f rtl/bcr_tr.f
