@@ -99,7 +99,7 @@ package bcr_tr_pkg;
   typedef struct packed {
     logic [TR_SEQ_W-1:0]          seq;
     tr_grant_t                    grant;
-    logic [TR_BEAT_IDX_W-1:0]     last_beat;
+    logic [TR_BEAT_IDX_W-1:0]     last_beat;  // LB of the window
     logic                         found;
     logic [TR_SAMPLE_W-1:0]       peak;
     logic signed [TR_FINE_W-1:0]  fine;
