@@ -239,8 +239,14 @@ bcr_tr_interp
 Per output beat the gain scales the eight coefficients of the beat's phase,
 the shifter picks 2 LANES + 6 samples of each polarization from the three
 beats by the entry's shift, and every lane forms its 8-tap sums for I and Q
-of X and Y, with one carry-propagate add each, before rounding and
-saturation. A cycle outside a burst leaves with ``o_valid`` low.
+of X and Y in two cycles, before rounding and saturation. The first cycle
+forms the products of each pair of taps as one sum, and the second adds the
+four pair sums and the rounding half as one sum, each with a single
+carry-propagate add. Registering pair sums instead of the eight products
+halves the lane registers. The start record in ``o_side`` is zero on every
+beat but the first, and the end record on every beat but the last. A cycle
+outside a burst leaves with ``o_valid`` low and ``o_beat`` and ``o_side``
+zero.
 
 bcr_tr_egress
 -------------
