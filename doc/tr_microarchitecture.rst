@@ -255,6 +255,18 @@ The egress registers the beat, zeroes the lanes past ``lanes`` in the last
 beat, forms ``tuser`` and ``tlast``, and drives both records and their valids
 from the side information.
 
+bcr_tr_regs
+-----------
+
+The register unit decodes APB accesses through ``bcr_apb_front`` without wait
+states. A write to THR, LEVEL, SMOOTH, a PATTERN word or PAT_COMMIT is held for a
+cycle and then applied, so the outputs show it from the second cycle after its
+access phase. The detector captures the settings with ``i_win_start`` in
+``cyc(FB) + 1``, so a write that completes before ``cyc(FB)`` reaches the
+window and one that completes in ``cyc(FB)`` or later does not. Counters and
+STATUS take ``i_events`` in the cycle it is high, and STATUS and IRQ_EN
+writes act at the end of the access phase.
+
 Memories
 --------
 
