@@ -181,7 +181,7 @@ the accepted ratio with 16 fraction bits.
 
 The fine position refines n* from the metric at the neighbouring candidates
 ``n* - 1`` and ``n* + 1``, which are computed whether or not they lie in the
-window: ``num = P(n*-1) - P(n*+1)``, ``den = 2 (2 P(n*) - P(n*-1) - P(n*+1))``.
+window: ``num = P(n*+1) - P(n*-1)``, ``den = 2 (2 P(n*) - P(n*-1) - P(n*+1))``.
 The fine offset u, in 2^-TR_FINE_FRAC sample (1/32), is 0 when ``den <= 0``,
 else ``sign(num) min(16, floor(32 |num| / den))``. The fine position is
 ``x = 32 n* + u`` in 1/32 sample, that is 1/64 symbol.
@@ -231,8 +231,8 @@ position of the highest set bit plus one:
   ``a = s12r >>> sh``, ``b = s12i >>> sh``, ``An = A >> sh``
 * ``e11 = (TR_ETA (h11 >>> sh) + 2^11) >>> 12``, the same for ``e22`` from
   h22, and ``c = (TR_ETA (h12r >>> sh) + 2^12) >>> 13``,
-  ``d = (TR_ETA (h12i >>> sh) + 2^12) >>> 13`` (TR_ETA = 2,048, which is
-  eta = 0.5 with 12 fraction bits)
+  ``d = (TR_ETA (h12i >>> sh) + 2^12) >>> 13`` (TR_ETA = 4,096, which is
+  eta = 1.0 with 12 fraction bits)
 * trace ``t = (S11 + S22) + j (e11 + e22)``
 * determinant ``det = S11 S22 - e11 e22 - a^2 - b^2 + c^2 + d^2 + j (S11 e22 + e11 S22 - 2 a c - 2 b d)``,
   each part then taken as ``>>> TR_DET_SHIFT`` (21) and saturated to
@@ -246,11 +246,11 @@ and angle ``mt, at`` of t and ``md, ad`` of det (one turn is 2^24).
   (TR_K_TRACE = 26 with 4 fraction bits).
 * The tone is weak when
   ``mt^2 + TR_K_TRACE md 2^(TR_DET_SHIFT - TR_K_TRACE_FRAC) < (TR_K_WEAK An^2) >> 16``
-  (TR_K_WEAK = 64).
+  (TR_K_WEAK = 16).
 
 Phases are in 2^-16 symbol (TR_PHI_FRAC). The phase from the trace is
-``pt = ((-at) mod 2^24) >> 8`` taken as a signed 16-bit number. The
-determinant gives ``p1 = ((-ad) mod 2^24) >> 9`` and ``p2 = p1 + 2^15``, as
+``pt = (at mod 2^24) >> 8`` taken as a signed 16-bit number. The
+determinant gives ``p1 = (ad mod 2^24) >> 9`` and ``p2 = p1 + 2^15``, as
 signed 16-bit numbers. Of the two, the one nearer the reference (smaller
 ``|wrap16(p - ref)|``, p1 when equal) is taken, where wrap16 takes the low 16
 bits of a difference as a signed number.
@@ -412,7 +412,7 @@ nothing. A read of an unmapped or unaligned address returns zero with
      - THR
      - RW
      - 15:0
-     - 0x1800
+     - 0x1E00
      - detection threshold, 16 fraction bits
    * - 0x00C
      - LEVEL

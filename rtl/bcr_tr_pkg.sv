@@ -67,7 +67,7 @@ package bcr_tr_pkg;
   // settings, captured per window at its span's first beat
   localparam int TR_THR_W = 16;
   localparam int TR_THR_FRAC = 16;
-  localparam int TR_THR_RESET = 'h1800;
+  localparam int TR_THR_RESET = 'h1e00;
   localparam int TR_LEVEL_W = 9;
   localparam int TR_LEVEL_RESET = 128;
   localparam int TR_H_MIN = 1;
@@ -113,14 +113,14 @@ package bcr_tr_pkg;
   localparam int TR_TONE_W = 2 * SYM_W + 2 + TR_SPB_SHIFT;
   localparam int TR_TSUM_W = TR_TONE_W + $clog2(2 * TR_H_MAX + 1);
   localparam int TR_NORM_W = 20;
-  localparam int TR_ETA = 2048;
+  localparam int TR_ETA = 4096;
   localparam int TR_ETA_FRAC = 12;
   localparam int TR_DET_SHIFT = 21;
   localparam int TR_CORDIC_IN_W = 24;
   localparam int TR_CORDIC_W = 26;
   localparam int TR_K_TRACE = 26;
   localparam int TR_K_TRACE_FRAC = 4;
-  localparam int TR_K_WEAK = 64;
+  localparam int TR_K_WEAK = 16;
   localparam int TR_K_WEAK_FRAC = 16;
 
   typedef struct packed {
