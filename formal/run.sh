@@ -5,7 +5,8 @@ root=$(pwd)
 set_name=${1:-ci}
 out=$root/build/formal
 limit=${FORMAL_TIMEOUT:-1800}
-jobs=${FORMAL_JOBS:-8}
+# tasks at a time: by default the cores this process may use (nproc follows the affinity)
+jobs=${FORMAL_JOBS:-$(nproc)}
 
 # folder each sby file is run from, the file, its task
 ci_runs=(

@@ -2,6 +2,7 @@
 import argparse
 import collections
 import csv
+import os
 import re
 import shlex
 import shutil
@@ -55,7 +56,7 @@ def mutate(row, args):
                          cwd=copy, capture_output=True, text=True)
     log.write_text(log.read_text() + run.stdout + run.stderr)
     result = re.search(rf"(?m)^(PASS|FAIL)\s+{args.sim}\s+{re.escape(row['test'])}\s+(.*?)"
-                       rf"\s+\[[\d.]+ s\]$", run.stdout)
+                       rf"\s+\[[\d.]+ s[^]]*\]$", run.stdout)
     if not result:
         return "error", f"no result, see {log.relative_to(ROOT)}"
     test_log = copy / "build/tests" / args.sim / directory / name / "test.log"
@@ -79,7 +80,8 @@ def main():
     parser.add_argument("--elab", required=True, help="elaboration command, given the file list")
     parser.add_argument("--assert-pattern", default="", help="a failed assertion's log line")
     parser.add_argument("--timeout", type=float, default=300.0, help="seconds a step")
-    parser.add_argument("-j", "--jobs", type=int, default=3)
+    parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                        help="rows at a time, by default the cores the process may use")
     args = parser.parse_args()
     with open(Path(__file__).with_name("table.csv"), newline="") as handle:
         rows = list(csv.DictReader(handle))
