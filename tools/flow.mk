@@ -35,16 +35,25 @@ check_listed = missing="$(filter-out $(RTL_LISTED),$(wildcard rtl/*.sv))"; \
 
 .PHONY: $(addprefix lint-,$(BUILDS) $(EQ_BUILDS))
 
-# every build of both blocks is linted before the target fails
-lint:
-	@status=0; $(check_listed) $(foreach build,$(BUILDS),$(call lint_build,$(build),bcr_top)) \
-	$(foreach build,$(EQ_BUILDS),$(call lint_build,$(build),bcr_eq_top)) exit $$status
+# every build of both blocks is linted before the target fails, as many builds at a time as the
+# process may use cores (nproc follows the CPU affinity), the largest first, each build's output
+# in one piece
+LINT_JOBS ?= $(shell nproc)
 
+lint:
+	@$(MAKE) --no-print-directory -k -j $(LINT_JOBS) --output-sync=target LINT_LISTED=done \
+	lint-listed $(addprefix lint-,$(EQ_BUILDS) $(BUILDS))
+
+.PHONY: lint-listed
+lint-listed:
+	@status=0; $(check_listed) exit $$status
+
+# a build linted alone also checks the file lists
 $(addprefix lint-,$(BUILDS)): lint-%:
-	@status=0; $(check_listed) $(call lint_build,$*,bcr_top) exit $$status
+	@status=0; $(if $(LINT_LISTED),,$(check_listed)) $(call lint_build,$*,bcr_top) exit $$status
 
 $(addprefix lint-,$(EQ_BUILDS)): lint-%:
-	@status=0; $(check_listed) $(call lint_build,$*,bcr_eq_top) exit $$status
+	@status=0; $(if $(LINT_LISTED),,$(check_listed)) $(call lint_build,$*,bcr_eq_top) exit $$status
 
 lint-unit:
 	@test -n "$(UNIT)" || { echo "usage: make lint-unit UNIT=bcr_name [LINT_BUILD=prod]"; exit 2; }
@@ -60,8 +69,27 @@ BUILD_TIMEOUT ?= 2400
 # loaded machine
 TEST_TIMEOUT ?= 900
 
+# the test folders whose Verilator runs make test (and so CI) leaves to make test-verilator, for
+# the time their builds take on a small machine: the chain and every build of a unit or top level
+# other than the production one. make test runs their tests in the team simulator.
+VERILATOR_LATER := chain top_* eq/top_* unit/*/l16 unit/*/m4 unit/*/m64 unit/*/n256 \
+	eq/unit/*/k3 eq/unit/*/k15 eq/unit/*/l16 eq/unit/*/m4
+
 test:
-	python3 tools/run_tests.py --sim $(SIM) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) --build $(TEST_BUILD) $(if $(filter 1,$(COVERAGE)),--coverage) $(TESTS)
+	python3 tools/run_tests.py --sim $(SIM) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) --build $(TEST_BUILD) $(if $(filter 1,$(COVERAGE)),--coverage) $(if $(TESTS),,$(foreach later,$(VERILATOR_LATER),--skip 'verilator:$(later)')) $(TESTS)
+
+# outside CI: the tests of the long.txt files beside the tests.txt files (the 200-burst accuracy
+# points and sweeps of both blocks) in both simulators, and the Verilator runs that make test leaves
+# out; each in a build folder of its own, without coverage
+TEST_LONG_BUILD ?= build/tests-long
+TEST_VERILATOR_BUILD ?= build/tests-verilator
+TEST_LONG_TIMEOUT ?= 1800
+
+test-long:
+	python3 tools/run_tests.py --long --sim $(SIM) --timeout $(TEST_LONG_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) --build $(TEST_LONG_BUILD) $(TESTS)
+
+test-verilator:
+	python3 tools/run_tests.py --sim verilator --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) --build $(TEST_VERILATOR_BUILD) $(or $(TESTS),$(foreach later,$(VERILATOR_LATER),'$(later)'))
 
 # coverage of rtl/ and the cover points from the coverage.dat of every Verilator test
 coverage:
