@@ -11,7 +11,7 @@ UNIT ?=
 PNR_UNITS := bcr_regs bcr_sync bcr_egress bcr_ingress bcr_solve bcr_nco bcr_pow4 bcr_cpe bcr_xcorr
 PNR_L16_UNITS :=
 
-.PHONY: all ci lint lint-unit test elab clean mutants synth coverage formal formal-full pnr header model
+.PHONY: all ci lint lint-unit test test-long test-verilator elab clean mutants synth coverage formal formal-full pnr header model
 
 all: ci
 

@@ -745,6 +745,11 @@ def case_acc_t512(s):
     accuracy(s, 12.0, t=512)
 
 
+# the short accuracy run of CI: 12 dB at T = 256 like acc_snr12 (make test-long), with 50 bursts
+def case_acc_short(s):
+    accuracy(s, 12.0, bursts=50)
+
+
 # measured targets: groups of bursts whose decisions and records the testbench measures
 
 def measured(s, groups, member):
