@@ -12,9 +12,13 @@ convolution for the filter), and the double-precision model of the same
 algorithm is checked against the known-channel MMSE equalizer on a mild
 channel at 20 dB.
 
-Every test below runs under ``make test`` in both simulators, like the tests
-of Bursa-CR (Verification, CI targets), and prints ``PASS <name> checks=<n>``
-only when it compared n items and found no difference.
+Every test below runs in both simulators and prints ``PASS <name>
+checks=<n>`` only when it compared n items and found no difference. ``make
+test`` and CI run them like the tests of Bursa-CR (Verification, CI targets):
+all in the team simulator, and in Verilator those of the production builds.
+The Verilator runs of the other builds are left to ``make test-verilator``,
+and the 200-burst accuracy tests (``dv/eq/top/long.txt``) to ``make
+test-long``.
 
 Unit testbenches
 ----------------
@@ -142,6 +146,12 @@ sphere with a random common phase, DGD, residual dispersion, receiver I/Q
 skew and imbalance, offset, 100 kHz linewidth, 30.72 GBaud). First beats are
 spaced so that every burst finds the engine idle.
 
+These five tests are in ``dv/eq/top/long.txt`` and run under ``make
+test-long``, outside CI. CI runs acc_short in their place: 50 bursts at
+12 dB with T = 256 and M = 16, checked by ``eqaccuracy.py`` with the limits of
+acc_snr12 below, so that a difference between the RTL and the
+double-precision model still fails CI.
+
 The testbench checks every beat and record against the cycle model as in the
 other tests. With ``+dump`` it also writes every output beat and record to
 the test's folder, and the post-command ``eqaccuracy.py`` computes the output
@@ -174,7 +184,9 @@ or more. A fallback at 8 dB would be counted and printed.
 
 The figures below were measured with seed 1 in both simulators by
 ``tools/run_tests.py --coverage 'eq/top/acc_*'``, the runner that
-``make test TESTS='eq/top/acc_*'`` calls. Both simulators wrote identical
+``make test TESTS='eq/top/acc_*'`` called while the tests were in
+``tests.txt`` (now ``make test-long TESTS='eq/top/acc_*'``). Both simulators
+wrote identical
 dumps, so they give the same figures. The record of every burst in the five
 tests shows a new set.
 

@@ -33,8 +33,12 @@ CI targets
        sine table package and compares it with the committed one
      - any failed check, or a package that differs from its generator's output
    * - ``make test``
-     - every test of every ``tests.txt`` under ``dv/``, in both simulators,
-       with the Verilator builds carrying line, branch and user coverage
+     - every test of every ``tests.txt`` under ``dv/`` in the team simulator,
+       and in Verilator those of the production build of each unit and top
+       level, with the Verilator builds carrying line, branch and user
+       coverage; the Verilator runs of the other builds and of the chain
+       (``VERILATOR_LATER`` in ``tools/flow.mk``) are left to ``make
+       test-verilator``
      - a test fails that is not a listed known issue
    * - ``make elab``
      - the elaboration check of the production build
@@ -45,14 +49,20 @@ CI targets
      - lines or branches under 90%, a cover point neither hit nor waived, or
        a waiver that is malformed, unused or hit
    * - ``make formal``
-     - the CI set of proofs, eight at a time
+     - the CI set of proofs, as many at a time as the process may use cores
      - any result other than PASS, including a time-out (1800 s a task)
    * - ``make mutants``
      - the rows of the mutant table, in the team simulator
      - a row of a joined unit whose result is not the expected one
 
 ``make formal-full`` runs the longer proofs described under Formal proofs and
-is not part of CI.
+is not part of CI. Neither are ``make test-long``, which runs the tests of the
+``long.txt`` files beside the ``tests.txt`` files in both simulators (the
+200-burst accuracy tests of both blocks, ``top/accuracy`` and
+``eq/top/acc_*``; CI runs ``top/accuracy_short`` and ``eq/top/acc_short``
+with 50 bursts a point instead), and ``make test-verilator``, which runs the
+Verilator runs that ``make test`` leaves out. The README (Using it) lists
+what CI leaves to these targets and why.
 
 Registers
 ---------
