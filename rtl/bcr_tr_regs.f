@@ -1,0 +1,1 @@
+rtl/bcr_tr_regs.sv
