@@ -1,0 +1,4 @@
+rtl/bcr_pkg.sv
+rtl/bcr_tr_pkg.sv
+-f rtl/bcr_tr_egress.f
+dv/tr/unit/egress/tb.sv

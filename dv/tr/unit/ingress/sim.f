@@ -1,0 +1,7 @@
+rtl/bcr_pkg.sv
+rtl/bcr_tr_pkg.sv
+rtl/bcr_ram_1r1w.sv
+rtl/bcr_delay_line.sv
+-f rtl/bcr_tr_ingress.f
+-f dv/models/models.f
+dv/tr/unit/ingress/tb.sv
