@@ -266,7 +266,7 @@ module bcr_tr_ingress
   endproperty
 
   property p_no_overflow;
-    @(posedge i_clk) disable iff (!i_rst_n) accept |-> (count_r < COUNT_W'(TR_GRANTS)) || pop;
+    @(posedge i_clk) disable iff (!i_rst_n) accept |-> count_r < COUNT_W'(TR_GRANTS);
   endproperty
 
   property p_head_not_passed;
