@@ -1,0 +1,6 @@
+rtl/bcr_pkg.sv
+rtl/bcr_tr_pkg.sv
+rtl/bcr_tr_coef_pkg.sv
+rtl/bcr_cordic.sv
+-f rtl/bcr_tr_timing.f
+dv/tr/unit/timing/tb.sv
