@@ -97,8 +97,8 @@ module bcr_tr_ingress
   logic    [ TR_TS_W-1:0] prev_start_r;
   logic    [   IDX_W-1:0] prev_last_r;
 
-  // Tready leaves a register stage behind, so a full queue stays full in
-  // the cycle its head is handed over and frees the entry a cycle later.
+  // A handed-over entry is freed at the end of its hand-over cycle, so a full
+  // queue takes a grant again from the cycle after it.
   assign o_g_tready = i_rst_n && ready_r && (count_r < COUNT_W'(TR_GRANTS));
 
   // grant checks, all in the handshake cycle
