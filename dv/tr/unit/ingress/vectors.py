@@ -9,7 +9,6 @@ testbench builds its bits the same way for driving and for checking.
 
 import argparse
 import sys
-from pathlib import Path
 
 import numpy as np
 
@@ -171,7 +170,7 @@ class Run:
         self.held = None
         self.counts = {}
 
-    def cycle(self, rst_n=1, offer=None, gvalid_gap=False, tvalid=None):
+    def cycle(self, rst_n=1, offer=None, tvalid=None):
         """offer(model) gives a new grant or None; a grant once shown is held until taken."""
         rng = self.rng
         if tvalid is None:
@@ -181,7 +180,7 @@ class Run:
             self.held = None
         elif self.model.now is None:
             self.model.now = 0
-        if rst_n and self.held is None and offer is not None and not gvalid_gap:
+        if rst_n and self.held is None and offer is not None:
             self.held = offer(self.model)
         gvalid = int(self.held is not None and rst_n == 1)
         grant = self.held if gvalid else Grant(*(int(v) for v in rng.integers(0, 1 << 16, 4)))
