@@ -323,6 +323,16 @@ module bcr_tr_interp
     busy_r |-> i_dl_valid && (i_dl_idx == prev1_idx_r + TR_BEAT_IDX_W'(1));
   endproperty
 
+  // a head descriptor whose first beat has gone by would never start
+  logic [TR_BEAT_IDX_W-1:0] desc_lead;
+
+  assign desc_lead = i_desc.first_out - i_dl_idx;
+
+  property p_desc_ahead;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (i_desc_valid && i_dl_valid && !busy_r) |-> !desc_lead[TR_BEAT_IDX_W-1];
+  endproperty
+
   property p_out_unbroken;
     @(posedge i_clk) disable iff (!i_rst_n) (o_valid && !o_side.first) |-> $past(
         o_valid && !o_side.last
@@ -343,6 +353,8 @@ module bcr_tr_interp
   assert property (p_window_filled);
   a_stream_steady :
   assert property (p_stream_steady);
+  a_desc_ahead :
+  assert property (p_desc_ahead);
   a_out_unbroken :
   assert property (p_out_unbroken);
 
