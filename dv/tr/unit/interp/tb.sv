@@ -266,6 +266,10 @@ module tb;
     if (!$value$plusargs("build=%s", build)) begin
       build = ".";
     end
+    rst_n = 1'b0;
+    dl_valid = 1'b0;
+    desc_valid = 1'b0;
+    phase_valid = 1'b0;
     checks = 0;
     errors = 0;
     beats_out = 0;
