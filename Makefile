@@ -28,6 +28,7 @@ model:
 	python3 dv/model/selfcheck.py
 	python3 dv/eq/model/selfcheck.py
 	python3 dv/eq/model/selfcheck_float.py
+	python3 dv/tr/model/selfcheck.py
 	mkdir -p build/model
 	python3 rtl/gen/bcr_sincos_gen.py --out build/model/bcr_sincos_pkg.sv
 	cmp build/model/bcr_sincos_pkg.sv rtl/bcr_sincos_pkg.sv
