@@ -178,7 +178,7 @@ class Generator:
             shift = (pos >> 6) - 3 - b.spb * (first_out - 2)
             assert 0 <= shift <= b.shift_max, shift
             entries.append({"shift": shift, "phase": pos % 64, "drift": phi - phi_first,
-                            "limit": int(limit), "pos": pos, "m0": m0})
+                            "limit": int(limit), "pos": pos})
         return entries
 
     def entries_sweep(self, beats):
@@ -257,7 +257,7 @@ class Generator:
         for first, length, beats, gain in plan:
             # a sweep moves on only by the beats that leave before the cut
             shown = max(0, min(beats, end - INTERP_PIPE - (use0 + first)))
-            if self.args.mode in ("spec",) or (self.args.mode == "reset" and self.rng.random() < 0.5):
+            if self.args.mode == "spec" or (self.args.mode == "reset" and self.rng.random() < 0.5):
                 entries = self.entries_by_spec(base + first, beats)
             else:
                 entries = self.entries_sweep(beats)
@@ -270,8 +270,7 @@ class Generator:
                 break
             self.bursts += 1
             push = max(use - lead, descs.entries[-1]["push"] if descs.entries else 0)
-            descs.push(push, {"first_out": (base + first) % (1 << b.idx_w), "len": length,
-                                    **rec})
+            descs.push(push, {"first_out": (base + first) % (1 << b.idx_w), "len": length, **rec})
             descs.entries[-1]["pop"] = use + beats - 1
             for j, entry in enumerate(entries):
                 lead_j = lead if j == 0 else self.lead()
