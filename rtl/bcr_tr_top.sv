@@ -230,13 +230,18 @@ module bcr_tr_top
   // beat of the window's last candidate
   logic [TR_TS_W-1:0] dec_last_time;
   logic [TR_BEAT_IDX_W-1:0] dec_last_cand;
+  logic signed [TR_BEAT_IDX_W-1:0] dec_age;
 
   assign dec_last_time = dec.grant.start + TR_TS_W'(dec.grant.half);
   assign dec_last_cand = dec_last_time[TR_TS_W-1:TR_LANE_SHIFT];
+  assign dec_age = $signed(beat_idx - dec_last_cand);
+
+  logic unused_ok;
+  assign unused_ok = &{1'b0, dec_last_time[TR_LANE_SHIFT-1:0]};
 
   property p_decision_before_engine;
     @(posedge i_clk) disable iff (!i_rst_n)
-      dec_valid |-> $signed(beat_idx - dec_last_cand) <= TR_LOOKAHEAD + TR_DET_PIPE - 1;
+      dec_valid |-> dec_age <= TR_BEAT_IDX_W'(TR_LOOKAHEAD + TR_DET_PIPE - 1);
   endproperty
 
   property p_output_in_burst;
