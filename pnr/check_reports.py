@@ -69,6 +69,21 @@ def drc_count(route_log):
     return int(counts[-1])
 
 
+def peak_memory(folder, logs):
+    """Largest resident set of synthesis and of any flow step, in GB."""
+    synth = read(folder / "synth" / "results.txt")
+    peaks = [number(r"^peak memory (\d+) MB$", synth, folder / "synth" / "results.txt") / 1024]
+    step_logs = sorted(logs.glob("*.log"))
+    if not step_logs:
+        raise ReportError(f"{logs}: no step logs")
+    for log in step_logs:
+        for value in re.findall(r"Peak memory: (\d+)KB", log.read_text()):
+            peaks.append(int(value) / 1024 / 1024)
+    if len(peaks) == 1:
+        raise ReportError(f"{logs}: no step gives its peak memory")
+    return max(peaks)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("unit")
@@ -86,6 +101,7 @@ def main():
         figures = corner_figures(corners)
         drc = drc_count(logs / "5_2_route.log")
         seconds = number(r"^(\d+)$", read(args.folder / "seconds"), args.folder / "seconds")
+        memory = peak_memory(args.folder, logs)
         equivalence = read(args.folder / "eq" / "exit_code").strip()
     except ReportError as error:
         print(f"{args.unit}: FAIL: {error}")
@@ -105,12 +121,12 @@ def main():
         failures.append(f"equivalence check exit {equivalence}")
 
     if args.header:
-        print("unit         cells  macros      area  setup WC  hold WC  setup BC  hold BC"
-              "  DRC  unrouted  minutes  equivalence")
-    print(f"{args.unit:<12} {figures['cells']:>6.0f} {figures['macros']:>7.0f}"
+        print("unit             cells  macros      area  setup WC  hold WC  setup BC  hold BC"
+              "  DRC  unrouted  minutes  peak GB  equivalence")
+    print(f"{args.unit:<16} {figures['cells']:>6.0f} {figures['macros']:>7.0f}"
           f" {figures['area']:>9.1f} {figures['setup_WC']:>9.1f} {figures['hold_WC']:>8.1f}"
           f" {figures['setup_BC']:>9.1f} {figures['hold_BC']:>8.1f} {drc:>4d}"
-          f" {figures['unrouted']:>9.0f} {seconds / 60:>8.1f}"
+          f" {figures['unrouted']:>9.0f} {seconds / 60:>8.1f} {memory:>8.1f}"
           f"  {'equal' if equivalence == '0' else 'exit ' + equivalence}")
     for failure in failures:
         print(f"{args.unit}: FAIL: {failure}")

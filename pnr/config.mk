@@ -22,7 +22,7 @@ export MACRO_PLACE_HALO = 2 2
 # track crossed them, against the macros' own rails. The macros are moved off
 # those tracks after placement and keep the wider halo that their layout was
 # measured with.
-ifeq ($(UNIT),bcr_ingress)
+ifneq ($(filter $(UNIT),bcr_ingress bcr_eq_ingress),)
 export MACRO_PLACE_HALO = 6 6
 export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_pins.tcl
 endif
@@ -33,6 +33,12 @@ export GDS_ALLOW_EMPTY = fake.*
 # their pins, so those units get more room to route around them.
 ifneq ($(filter $(UNIT),bcr_pow4 bcr_cpe),)
 export CORE_UTILIZATION ?= 25
+# The rest of bcr_eq_fir and of bcr_eq_gj has a port for every net to its
+# filter lanes or elimination rows, so its die is sized for the pins.
+else ifeq ($(UNIT),bcr_eq_fir)
+export CORE_UTILIZATION ?= 9
+else ifeq ($(UNIT),bcr_eq_gj)
+export CORE_UTILIZATION ?= 13
 else
 export CORE_UTILIZATION ?= 40
 endif
@@ -43,12 +49,12 @@ export PLACE_DENSITY ?= 0.60
 # The units pass whole beats between them, so pins take every track. The die
 # of bcr_ingress has room for its pins at the usual spacing, and pins on every
 # track there left spacing faults at the die edge.
-ifneq ($(UNIT),bcr_ingress)
+ifeq ($(filter $(UNIT),bcr_ingress bcr_eq_ingress),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
 # hold repair of the block's input stream
-ifeq ($(UNIT),bcr_ingress)
+ifneq ($(filter $(UNIT),bcr_ingress bcr_eq_ingress),)
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))input_hold.tcl
 endif
 
