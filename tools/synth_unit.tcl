@@ -13,6 +13,14 @@ proc setting {name} {
     return [string trim $env($name)]
 }
 
+proc optional_setting {name} {
+    global env
+    if {![info exists env($name)]} {
+        return {}
+    }
+    return [string trim $env($name)]
+}
+
 # file list: one path or -f list a line, // comments, +define+NAME=VALUE
 proc read_file_list {path sources_name defines_name} {
     upvar 1 $sources_name sources $defines_name defines
@@ -53,6 +61,8 @@ set macro_libs [setting SYNTH_MACRO_LIBS]
 set dont_use [setting SYNTH_DONT_USE]
 set threads [setting SYNTH_THREADS]
 set margin [setting SYNTH_MARGIN]
+set boxes [optional_setting UNIT_BOXES]
+set parameters [optional_setting UNIT_PARAMS]
 
 file mkdir $out
 foreach stale [glob -nocomplain -directory $out $top.v ref.v ref.v.boxes findings.txt] {
@@ -79,7 +89,18 @@ set define_options {}
 foreach define $defines {
     lappend define_options -define $define
 }
-read_rtl -top $top {*}$define_options {*}$sources
+# sub-modules laid out on their own stay instances without a body
+set box_options {}
+foreach box $boxes {
+    lappend box_options -blackbox $box
+}
+foreach parameter $parameters {
+    if {![regexp {^[A-Za-z_][A-Za-z0-9_]*=\S+$} $parameter]} {
+        fail "UNIT_PARAMS holds $parameter, not NAME=VALUE"
+    }
+    lappend define_options -parameter $parameter
+}
+read_rtl -top $top {*}$define_options {*}$box_options {*}$sources
 set_design_rules -same_polarity
 set_reset_inputs $reset
 set_thread_count $threads
@@ -89,7 +110,11 @@ read_sdc $sdc
 
 # The reset is not timed here because its tree is built only at placement.
 # The layout times it with the figures of the constraints.
-set_false_path -from [get_ports $reset]
+# A sub-module without a reset port has nothing to leave out.
+set reset_ports [get_ports -quiet $reset]
+if {[llength $reset_ports] > 0} {
+    set_false_path -from $reset_ports
+}
 
 set_clock_uncertainty -setup $margin [all_clocks]
 synthesize -stages $out/stages
