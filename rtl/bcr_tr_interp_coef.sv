@@ -29,12 +29,16 @@ module bcr_tr_interp_coef
 
   // eight products, rounded
   logic signed [CG_W-1:0] cg[TR_TAPS];
+  logic [TR_TAPS-1:0] fits;
 
   always_comb begin
     for (int tap = 0; tap < TR_TAPS; tap++) begin
       logic signed [SCALED_W-1:0] scaled;
-      scaled  = SCALED_W'($signed(row_r[tap])) * $signed({1'b0, gain_r}) + HALF_LSB;
+      logic signed [SCALED_W-1:0] top;
+      scaled = SCALED_W'($signed(row_r[tap])) * $signed({1'b0, gain_r}) + HALF_LSB;
       cg[tap] = CG_W'(scaled >>> TR_G_FRAC);
+      top = scaled >>> (TR_G_FRAC + CG_W - 1);
+      fits[tap] = (top == '0) || (top == '1);
     end
   end
 
@@ -50,5 +54,15 @@ module bcr_tr_interp_coef
   end
 
   assign o_cg = copy_r;
+
+  // checks
+  property p_taps_fit;
+    @(posedge i_clk) !$isunknown(
+        {row_r, gain_r}
+    ) |-> &fits;
+  endproperty
+
+  a_taps_fit :
+  assert property (p_taps_fit);
 
 endmodule
