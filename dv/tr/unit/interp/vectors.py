@@ -124,6 +124,7 @@ class Generator:
         self.phases_seen = set()
         self.sweep_next = 0
         self.bursts = 0
+        self.gains_drawn = 0
         self.saturated = 0
 
     # stream
@@ -153,8 +154,15 @@ class Generator:
     def gain(self):
         if self.args.mode == "unit":
             return G_UNITY
+        # The largest gain on the unit tap of phase 0 gives the widest scaled tap. The first
+        # sweep beat has phase 0.
         if self.args.mode == "sat":
+            self.gains_drawn += 1
+            if self.gains_drawn == 1 or self.rng.random() < 0.3:
+                return G_MAX
             return int(self.rng.integers(G_UNITY, G_MAX + 1))
+        if self.rng.random() < 0.1:
+            return int(self.rng.choice([G_UNITY // 4, G_MAX]))
         return int(np.clip(round(G_UNITY * 2.0 ** self.rng.uniform(-2, 4)), G_UNITY // 4, G_MAX))
 
     def entries_by_spec(self, first_out, beats):
