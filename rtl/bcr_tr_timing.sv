@@ -88,7 +88,7 @@ module bcr_tr_timing
 
   // checks
   initial begin
-    assert (TONE_LAG + 2 <= TR_TONE_PIPE)
+    assert (TONE_LAG + 1 <= TR_TONE_PIPE)
     else $error("bcr_tr_timing: tone history written after its budget");
   end
 

@@ -82,7 +82,7 @@ module bcr_tr_timing_engine
   endfunction
 
   // tone history, as running sums so that a window is one difference
-  sums_t hist_r   [TR_HIST_BEATS];
+  sums_t [TR_HIST_BEATS-1:0] hist_r;
   sums_t acc_r;
   sums_t tone_ext;
   sums_t acc_nxt;
@@ -118,14 +118,14 @@ module bcr_tr_timing_engine
   end
 
   // bursts from their decision until their first beat leaves the engine
-  burst_t             table_r   [BURSTS];
-  logic   [BURST_W:0] wr_ptr_r;
-  logic   [BURST_W:0] st_ptr_r;
-  logic   [BURST_W:0] hd_ptr_r;
-  burst_t             dec_entry;
-  logic               start;
-  logic               retire;
-  ctl_t               ctl_r     [1:LAST];
+  burst_t [BURSTS-1:0] table_r;
+  logic   [ BURST_W:0] wr_ptr_r;
+  logic   [ BURST_W:0] st_ptr_r;
+  logic   [ BURST_W:0] hd_ptr_r;
+  burst_t              dec_entry;
+  logic                start;
+  logic                retire;
+  ctl_t                ctl_r     [1:LAST];
 
   always_comb begin
     dec_entry.dec = i_dec;

@@ -65,6 +65,40 @@ module bcr_tr_timing_tone
     return result;
   endfunction
 
+  // squared magnitudes of the sums of samples n and n + 1
+  typedef struct packed {
+    logic [TERM_W-1:0] sj;
+    logic [TERM_W-1:0] s;
+    logic [TERM_W-1:0] sy;
+    logic [TERM_W-1:0] sx;
+  } pair_t;
+
+  function automatic pair_t pair_terms(input cplx_t x0, input cplx_t x1, input cplx_t y0,
+                                       input cplx_t y1);
+    pair_t result;
+    logic signed [SYM_W:0] sxi;
+    logic signed [SYM_W:0] sxq;
+    logic signed [SYM_W:0] syi;
+    logic signed [SYM_W:0] syq;
+    logic signed [SYM_W+1:0] si;
+    logic signed [SYM_W+1:0] sq;
+    logic signed [SYM_W+1:0] sji;
+    logic signed [SYM_W+1:0] sjq;
+    sxi = (SYM_W + 1)'(x0.i) + (SYM_W + 1)'(x1.i);
+    sxq = (SYM_W + 1)'(x0.q) + (SYM_W + 1)'(x1.q);
+    syi = (SYM_W + 1)'(y0.i) + (SYM_W + 1)'(y1.i);
+    syq = (SYM_W + 1)'(y0.q) + (SYM_W + 1)'(y1.q);
+    si = (SYM_W + 2)'(sxi) + (SYM_W + 2)'(syi);
+    sq = (SYM_W + 2)'(sxq) + (SYM_W + 2)'(syq);
+    sji = (SYM_W + 2)'(sxi) - (SYM_W + 2)'(syq);
+    sjq = (SYM_W + 2)'(sxq) + (SYM_W + 2)'(syi);
+    result.sx = TERM_W'(mag2_11(sxi, sxq));
+    result.sy = TERM_W'(mag2_11(syi, syq));
+    result.s = TERM_W'(si * si) + TERM_W'(sq * sq);
+    result.sj = TERM_W'(sji * sji) + TERM_W'(sjq * sjq);
+    return result;
+  endfunction
+
   // previous beat
   tr_beat_t                     prev_r;
   logic                         prev_valid_r;
@@ -94,45 +128,36 @@ module bcr_tr_timing_tone
     y = {i_beat.y[0], prev_r.y};
   end
 
-  // squared magnitudes of every sample
+  // squared magnitudes of every sample; those of the last sample's pair with the next
+  // beat wait a stage, so that no square hangs on the beat at the input
   logic [SPB-1:0][KINDS-1:0][TERM_W-1:0] terms;
 
   for (genvar n = 0; n < SPB; n++) begin : g_sample
-    logic signed [  SYM_W:0] xi;
-    logic signed [  SYM_W:0] xq;
-    logic signed [  SYM_W:0] yi;
-    logic signed [  SYM_W:0] yq;
-    logic signed [  SYM_W:0] sxi;
-    logic signed [  SYM_W:0] sxq;
-    logic signed [  SYM_W:0] syi;
-    logic signed [  SYM_W:0] syq;
-    logic signed [SYM_W+1:0] si;
-    logic signed [SYM_W+1:0] sq;
-    logic signed [SYM_W+1:0] sji;
-    logic signed [SYM_W+1:0] sjq;
+    logic signed [SYM_W:0] xi;
+    logic signed [SYM_W:0] xq;
+    logic signed [SYM_W:0] yi;
+    logic signed [SYM_W:0] yq;
+    pair_t pair;
 
     always_comb begin
       xi = (SYM_W + 1)'(x[n].i);
       xq = (SYM_W + 1)'(x[n].q);
       yi = (SYM_W + 1)'(y[n].i);
       yq = (SYM_W + 1)'(y[n].q);
-      sxi = xi + (SYM_W + 1)'(x[n+1].i);
-      sxq = xq + (SYM_W + 1)'(x[n+1].q);
-      syi = yi + (SYM_W + 1)'(y[n+1].i);
-      syq = yq + (SYM_W + 1)'(y[n+1].q);
-      si = (SYM_W + 2)'(sxi) + (SYM_W + 2)'(syi);
-      sq = (SYM_W + 2)'(sxq) + (SYM_W + 2)'(syq);
-      sji = (SYM_W + 2)'(sxi) - (SYM_W + 2)'(syq);
-      sjq = (SYM_W + 2)'(sxq) + (SYM_W + 2)'(syi);
+      if (n < SPB - 1) begin
+        pair = pair_terms(x[n], x[n+1], y[n], y[n+1]);
+      end else begin
+        pair = '0;
+      end
 
-      terms[n][K_X] = TERM_W'(mag2_11(xi, xq));
-      terms[n][K_Y] = TERM_W'(mag2_11(yi, yq));
-      terms[n][K_XY] = TERM_W'(mag2_11(xi + yi, xq + yq));
+      terms[n][K_X]   = TERM_W'(mag2_11(xi, xq));
+      terms[n][K_Y]   = TERM_W'(mag2_11(yi, yq));
+      terms[n][K_XY]  = TERM_W'(mag2_11(xi + yi, xq + yq));
       terms[n][K_XJY] = TERM_W'(mag2_11(xi - yq, xq + yi));
-      terms[n][K_SX] = TERM_W'(mag2_11(sxi, sxq));
-      terms[n][K_SY] = TERM_W'(mag2_11(syi, syq));
-      terms[n][K_S] = TERM_W'(si * si) + TERM_W'(sq * sq);
-      terms[n][K_SJ] = TERM_W'(sji * sji) + TERM_W'(sjq * sjq);
+      terms[n][K_SX]  = pair.sx;
+      terms[n][K_SY]  = pair.sy;
+      terms[n][K_S]   = pair.s;
+      terms[n][K_SJ]  = pair.sj;
     end
   end
 
@@ -141,7 +166,10 @@ module bcr_tr_timing_tone
   logic                                                valid_1_r;
   logic  [TR_BEAT_IDX_W-1:0]                           idx_1_r;
   edge_t                                               first_1_r;
-  edge_t                                               next_1_r;
+  cplx_t                                               last_x_1_r;
+  cplx_t                                               last_y_1_r;
+  cplx_t                                               next_x_1_r;
+  cplx_t                                               next_y_1_r;
 
   for (genvar block = 0; block < BLOCKS; block++) begin : g_block
     for (genvar sum = 0; sum < SUMS; sum++) begin : g_sum
@@ -179,9 +207,12 @@ module bcr_tr_timing_tone
   end
 
   always_ff @(posedge i_clk) begin
-    idx_1_r   <= prev_idx_r;
+    idx_1_r <= prev_idx_r;
     first_1_r <= edge_terms(x[0], y[0]);
-    next_1_r  <= edge_terms(x[SPB], y[SPB]);
+    last_x_1_r <= x[SPB-1];
+    last_y_1_r <= y[SPB-1];
+    next_x_1_r <= x[SPB];
+    next_y_1_r <= y[SPB];
   end
 
   // beat sums
@@ -190,6 +221,7 @@ module bcr_tr_timing_tone
   logic  [TR_BEAT_IDX_W-1:0] idx_2_r;
   edge_t                     first_2_r;
   edge_t                     next_2_r;
+  pair_t                     last_2_r;
 
   for (genvar sum = 0; sum < SUMS; sum++) begin : g_total
     logic [2*BLOCKS-1:0][SUM_W-1:0] rows;
@@ -228,7 +260,8 @@ module bcr_tr_timing_tone
   always_ff @(posedge i_clk) begin
     idx_2_r   <= idx_1_r;
     first_2_r <= first_1_r;
-    next_2_r  <= next_1_r;
+    next_2_r  <= edge_terms(next_x_1_r, next_y_1_r);
+    last_2_r  <= pair_terms(last_x_1_r, next_x_1_r, last_y_1_r, next_y_1_r);
   end
 
   // fields, each twice its value before the last shift
@@ -260,10 +293,10 @@ module bcr_tr_timing_tone
     alt_y      = alt(K_Y);
     alt_xy     = alt(K_XY);
     alt_xjy    = alt(K_XJY);
-    alt_sx     = alt(K_SX);
-    alt_sy     = alt(K_SY);
-    alt_s      = alt(K_S);
-    alt_sj     = alt(K_SJ);
+    alt_sx     = alt(K_SX) - field_t'(last_2_r.sx);
+    alt_sy     = alt(K_SY) - field_t'(last_2_r.sy);
+    alt_s      = alt(K_S) - field_t'(last_2_r.s);
+    alt_sj     = alt(K_SJ) - field_t'(last_2_r.sj);
 
     // twice the real and imaginary part of x y* at both edges
     edge_r0    = field_t'(first_2_r.xy) - field_t'(first_2_r.x) - field_t'(first_2_r.y);
