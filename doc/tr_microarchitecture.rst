@@ -224,7 +224,9 @@ bcr_tr_timing
 -------------
 
 The tone unit forms the ten sums of every input beat and writes them into a
-history of TR_HIST_BEATS beats (32). The engine works on one burst beat a
+history of TR_HIST_BEATS beats (32). The history holds running sums of the
+fields in TR_TSUM_W bits, modulo 2^TR_TSUM_W, so the sum over a window is the
+difference of two entries. The engine works on one burst beat a
 cycle: it reads the history over the beat's clipped smoothing window, sums,
 normalizes, forms the trace and the determinant, runs two CORDICs, applies
 the phase rule, unwraps, limits the drift and forms the shift and the
@@ -283,7 +285,7 @@ Memories
      - RAM macros behind ``bcr_delay_line``
    * - tone history
      - bcr_tr_timing
-     - 32 x 290
+     - 32 x 340
      - flops
    * - descriptor and phase queues
      - bcr_tr_timing
