@@ -98,6 +98,7 @@ pnr-layout:
 # is copied one folder below it.
 PNR_EQUIV_LIBS = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
 PNR_DONT_CARE_KINDS = x undriven full_case parallel_case
+comma := ,
 
 pnr-equiv:
 	rm -rf $(PNR_EQUIV)
@@ -118,7 +119,7 @@ endif
 	{ \
 		echo "input_paths:"; \
 		echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-		echo "  - ['in/net.v', $(if $(PNR_BOXES),'in/wrapper.v', )'in/ref.v.boxes']"; \
+		echo "  - ['in/net.v', $(if $(PNR_BOXES),'in/wrapper.v'$(comma) )'in/ref.v.boxes']"; \
 		echo "verilog_design1_top: '$(UNIT)'"; \
 		echo "verilog_design2_top: '$(UNIT)'"; \
 		echo "liberty_files: [$$libs]"; \
