@@ -35,9 +35,10 @@ array set through_patterns {
     bcr_eq_taps {i_valid i_p* i_et*}
 }
 
-# ports of the block itself, where the unit has them
+# ports of the block itself, where the unit has them, and the reset on its
+# way to a sub-module laid out apart
 set block_patterns {
-    i_rst_n i_s_tvalid i_s_tdata* i_s_tuser* i_s_tlast
+    i_rst_n box_*_i_rst_n i_s_tvalid i_s_tdata* i_s_tuser* i_s_tlast
     o_m_tvalid o_m_tdata* o_m_tuser* o_m_tlast o_rec_valid o_rec o_rec[*]
     i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot*
     o_pready o_prdata* o_pslverr o_irq
