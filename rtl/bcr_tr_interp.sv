@@ -112,7 +112,7 @@ module bcr_tr_interp
 
   assign start = i_rst_n && !busy_r && i_dl_valid && i_desc_valid && (i_dl_idx == i_desc.first_out);
   assign active = start || (i_rst_n && busy_r);
-  assign beats = BEATS_W'((i_desc.len + TR_LEN_W'(LANES - 1)) >> TR_LANE_SHIFT);
+  assign beats = BEATS_W'(({1'b0, i_desc.len} + (TR_LEN_W + 1)'(LANES - 1)) >> TR_LANE_SHIFT);
   assign last = busy_r ? (left_r == BEATS_W'(1)) : (beats == BEATS_W'(1));
   assign tail = i_desc.len[TR_LANE_SHIFT-1:0];
   assign tail_lanes = (tail == '0) ? LANE_CNT_W'(LANES) : LANE_CNT_W'(tail);
