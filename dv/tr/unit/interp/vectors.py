@@ -23,6 +23,7 @@ COEF_FRAC = 10
 G_FRAC = 12
 G_MAX = (1 << 16) - 1
 G_UNITY = 1 << G_FRAC
+L_MAX = (1 << 16) - 1
 INTERP_PIPE = 8
 TS_W = 32
 SRC_W = 8
@@ -108,10 +109,14 @@ class Queue:
         return None
 
     def check_depth(self, last_cycle):
-        for cycle in range(last_cycle + 1):
-            held = sum(1 for e in self.entries
-                       if e["push"] <= cycle and (e["pop"] is None or e["pop"] >= cycle))
-            assert held <= self.depth, f"queue over {self.depth} in cycle {cycle}"
+        change = np.zeros(last_cycle + 2, dtype=np.int64)
+        for entry in self.entries:
+            if entry["push"] <= last_cycle:
+                change[entry["push"]] += 1
+                if entry["pop"] is not None:
+                    change[entry["pop"] + 1] -= 1
+        held = np.cumsum(change)
+        assert held.max(initial=0) <= self.depth, f"queue over {self.depth}"
 
 
 class Generator:
@@ -142,6 +147,9 @@ class Generator:
 
     def burst_length(self):
         lanes = self.b.lanes
+        if self.args.longest:
+            self.args.longest -= 1
+            return L_MAX
         kind = self.rng.integers(0, 5)
         if kind == 0:
             return int(self.rng.integers(1, lanes + 1))
@@ -407,6 +415,8 @@ def main():
     parser.add_argument("--bursts", type=int, default=12)
     parser.add_argument("--epochs", type=int, default=1)
     parser.add_argument("--max-beats", type=int, default=8)
+    parser.add_argument("--longest", type=int, default=0,
+                        help="bursts at the longest length first")
     parser.add_argument("--lead", choices=("latest", "jit", "early", "mixed"), default="mixed")
     parser.add_argument("--base", choices=("zero", "random", "wrap"), default="zero")
     parser.add_argument("--need-all-shifts", action="store_true")
