@@ -14,10 +14,12 @@ rtl/bcr_ram_1p.sv
 rtl/bcr_cordic.sv
 rtl/bcr_side_pipe.sv
 rtl/bcr_apb_front.sv
+rtl/bcr_build_checks.sv
 
 // units, each after its own helper modules
 rtl/bcr_delay_line.sv
 rtl/bcr_framer.sv
+rtl/bcr_burst_front.sv
 rtl/bcr_ingress.sv
 rtl/bcr_xcorr_csa.sv
 rtl/bcr_xcorr_acc.sv

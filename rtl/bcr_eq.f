@@ -13,8 +13,10 @@ rtl/bcr_ram_1p.sv
 rtl/bcr_cordic.sv
 rtl/bcr_side_pipe.sv
 rtl/bcr_apb_front.sv
+rtl/bcr_build_checks.sv
 rtl/bcr_delay_line.sv
 rtl/bcr_framer.sv
+rtl/bcr_burst_front.sv
 rtl/bcr_nco_phase.sv
 rtl/bcr_nco_lut.sv
 rtl/bcr_xcorr_pkg.sv

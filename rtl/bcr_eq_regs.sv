@@ -102,7 +102,14 @@ module bcr_eq_regs
 
   // decode
   logic access;
+  logic write;
   logic [WORD_ADDR_W-1:0] word_addr;
+  logic aligned;
+  logic full_strobe;
+  logic [31:0] wdata;
+  logic done;
+  logic error;
+  logic [31:0] rdata;
   logic is_counter;
   logic is_win;
   logic is_train;
@@ -122,8 +129,32 @@ module bcr_eq_regs
   logic [15:0] wr_t_field;
   logic [4:0] wr_m_field;
 
-  assign access = i_rst_n && i_psel && i_penable;
-  assign word_addr = i_paddr[11:2];
+  bcr_apb_front #(
+      .WORD_ADDR_W(WORD_ADDR_W)
+  ) u_front (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_psel       (i_psel),
+      .i_penable    (i_penable),
+      .i_pwrite     (i_pwrite),
+      .i_paddr      (i_paddr),
+      .i_pwdata     (i_pwdata),
+      .i_pstrb      (i_pstrb),
+      .i_pprot      (i_pprot),
+      .o_pready     (o_pready),
+      .o_prdata     (o_prdata),
+      .o_pslverr    (o_pslverr),
+      .o_access     (access),
+      .o_write      (write),
+      .o_word       (word_addr),
+      .o_aligned    (aligned),
+      .o_full_strobe(full_strobe),
+      .o_wdata      (wdata),
+      .i_done       (done),
+      .i_rdata      (rdata),
+      .i_error      (error)
+  );
+
   assign is_counter = (word_addr >= A_COUNTER) && (word_addr < A_COUNTER_END);
   assign is_win = (word_addr >= A_TAP_WIN) && (word_addr < A_TAP_WIN_END);
   assign train_bank = word_addr[7];
@@ -132,14 +163,14 @@ module bcr_eq_regs
   assign win_index = WIN_IDX_W'(word_addr - A_TAP_WIN);
   assign counter_index = word_addr[2:0];
 
-  assign wr_t_field = i_pwdata[15:0];
-  assign wr_m_field = i_pwdata[20:16];
+  assign wr_t_field = wdata[15:0];
+  assign wr_m_field = wdata[20:16];
 
   always_comb begin
     mapped   = 1'b1;
     writable = 1'b1;
     value_ok = 1'b1;
-    if (i_paddr[1:0] != 2'd0) begin
+    if (!aligned) begin
       mapped = 1'b0;
     end else if (is_counter) begin
       writable = 1'b0;
@@ -149,7 +180,7 @@ module bcr_eq_regs
           writable = 1'b0;
         end
         A_TRAIN: begin
-          value_ok = ((i_pwdata & ~TRAIN_MASK) == '0)
+          value_ok = ((wdata & ~TRAIN_MASK) == '0)
                 && (wr_t_field[5:0] == '0)
                 && (int'(wr_t_field) >= T_MIN)
                 && (int'(wr_t_field) <= T_MAX)
@@ -157,22 +188,22 @@ module bcr_eq_regs
                 && (int'(wr_m_field) <= EQ_M_MAX);
         end
         A_AMP: begin
-          value_ok = ((i_pwdata & ~AMP_MASK) == '0) && (i_pwdata[7:0] != '0);
+          value_ok = ((wdata & ~AMP_MASK) == '0) && (wdata[7:0] != '0);
         end
         A_TBL_CMD: begin
-          value_ok = ((i_pwdata & ~TBL_CMD_MASK) == '0) && (i_pwdata[9:8] != 2'd0);
+          value_ok = ((wdata & ~TBL_CMD_MASK) == '0) && (wdata[9:8] != 2'd0);
         end
         A_LAMBDA: begin
-          value_ok = (i_pwdata & ~LAMBDA_MASK) == '0;
+          value_ok = (wdata & ~LAMBDA_MASK) == '0;
         end
         A_THR: begin
-          value_ok = (i_pwdata & ~THR_MASK) == '0;
+          value_ok = (wdata & ~THR_MASK) == '0;
         end
         A_BANK: begin
-          value_ok = (i_pwdata & ~BANK_MASK) == '0;
+          value_ok = (wdata & ~BANK_MASK) == '0;
         end
         A_STATUS, A_IRQ_EN: begin
-          value_ok = (i_pwdata & ~STATUS_MASK) == '0;
+          value_ok = (wdata & ~STATUS_MASK) == '0;
         end
         default: begin
           mapped = 1'b0;
@@ -181,21 +212,20 @@ module bcr_eq_regs
     end
   end
 
-  assign write_error = i_pwrite && (!mapped || !writable || (i_pstrb != 4'hf) || !value_ok);
-  assign read_error = !i_pwrite && !mapped;
+  assign write_error = write && (!mapped || !writable || !full_strobe || !value_ok);
+  assign read_error = !write && !mapped;
+  assign error = write_error || read_error;
 
   // table commands wait for the acknowledge
-  assign tbl_cmd = i_pwrite && (word_addr == A_TBL_CMD) && !write_error;
+  assign tbl_cmd = write && (word_addr == A_TBL_CMD) && !write_error;
   assign o_tbl_req_valid = access && tbl_cmd;
-  assign o_tbl_req.op = tbl_op_e'(i_pwdata[9:8]);
-  assign o_tbl_req.idx = i_pwdata[7:0];
+  assign o_tbl_req.op = tbl_op_e'(wdata[9:8]);
+  assign o_tbl_req.idx = wdata[7:0];
   assign o_tbl_req.set = tap_set_t'(win_r);
 
   assign reg_done = access && !tbl_cmd;
-  assign reg_write = reg_done && i_pwrite && !write_error;
-
-  assign o_pready = reg_done || (o_tbl_req_valid && i_tbl_ack);
-  assign o_pslverr = reg_done && (write_error || read_error);
+  assign reg_write = reg_done && write && !write_error;
+  assign done = !tbl_cmd || i_tbl_ack;
 
   // read mux
   logic [31:0] counter_rdata;
@@ -213,31 +243,31 @@ module bcr_eq_regs
   assign train_rdata = train_r[train_bank][32*TRAIN_IDX_W'(train_word)+:32];
 
   always_comb begin
-    o_prdata = '0;
+    rdata = '0;
     if (is_counter) begin
-      o_prdata = counter_rdata;
+      rdata = counter_rdata;
     end else if (is_win) begin
-      o_prdata = win_r[win_index];
+      rdata = win_r[win_index];
     end else if (is_train) begin
-      o_prdata = train_rdata;
+      rdata = train_rdata;
     end else begin
       case (word_addr)
-        A_ID: o_prdata = ID_VALUE;
-        A_PARAMS: o_prdata = PARAMS_VALUE;
-        A_TRAIN: o_prdata = {11'd0, 5'(m_r), 16'(t_r)};
-        A_AMP: o_prdata = {24'd0, amp_r};
-        A_LAMBDA: o_prdata = {12'd0, lambda_r};
-        A_THR: o_prdata = {16'd0, thr_r};
-        A_BANK: o_prdata = {31'd0, bank_sel_r};
-        A_STATUS: o_prdata = {25'd0, status_r};
-        A_IRQ_EN: o_prdata = {25'd0, irq_en_r};
-        A_TBL_CMD: o_prdata = {22'd0, tbl_cmd_r};
-        A_TBL_STATUS: o_prdata = {31'd0, tbl_status_r};
-        default: o_prdata = '0;
+        A_ID: rdata = ID_VALUE;
+        A_PARAMS: rdata = PARAMS_VALUE;
+        A_TRAIN: rdata = {11'd0, 5'(m_r), 16'(t_r)};
+        A_AMP: rdata = {24'd0, amp_r};
+        A_LAMBDA: rdata = {12'd0, lambda_r};
+        A_THR: rdata = {16'd0, thr_r};
+        A_BANK: rdata = {31'd0, bank_sel_r};
+        A_STATUS: rdata = {25'd0, status_r};
+        A_IRQ_EN: rdata = {25'd0, irq_en_r};
+        A_TBL_CMD: rdata = {22'd0, tbl_cmd_r};
+        A_TBL_STATUS: rdata = {31'd0, tbl_status_r};
+        default: rdata = '0;
       endcase
     end
     if (!mapped) begin
-      o_prdata = '0;
+      rdata = '0;
     end
   end
 
@@ -271,7 +301,7 @@ module bcr_eq_regs
 
   always_ff @(posedge i_clk) begin
     wr_addr_r <= word_addr;
-    wr_data_r <= i_pwdata;
+    wr_data_r <= wdata;
   end
 
   // configuration registers
@@ -314,10 +344,10 @@ module bcr_eq_regs
       tbl_status_r <= 1'b0;
     end else begin
       if (reg_write && (word_addr == A_IRQ_EN)) begin
-        irq_en_r <= i_pwdata[STATUS_W-1:0];
+        irq_en_r <= wdata[STATUS_W-1:0];
       end
       if (o_tbl_req_valid && i_tbl_ack) begin
-        tbl_cmd_r <= i_pwdata[9:0];
+        tbl_cmd_r <= wdata[9:0];
         if (o_tbl_req.op == TBL_READ) begin
           tbl_status_r <= i_tbl_rsp.valid;
         end
@@ -330,7 +360,7 @@ module bcr_eq_regs
     if (o_tbl_req_valid && i_tbl_ack && (o_tbl_req.op == TBL_READ)) begin
       win_r <= (TAP_WORDS * 32)'(i_tbl_rsp.set);
     end else if (reg_write && is_win) begin
-      win_r[win_index] <= i_pwdata;
+      win_r[win_index] <= wdata;
     end
   end
 
@@ -374,7 +404,7 @@ module bcr_eq_regs
     status_set[S_SEQ_ERR] = i_events.seq_err;
   end
 
-  assign status_clear = (reg_write && (word_addr == A_STATUS)) ? i_pwdata[STATUS_W-1:0] : '0;
+  assign status_clear = (reg_write && (word_addr == A_STATUS)) ? wdata[STATUS_W-1:0] : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -396,14 +426,7 @@ module bcr_eq_regs
   assign o_bank0 = train_r[0];
   assign o_bank1 = train_r[1];
 
-  logic unused_ok;
-  assign unused_ok = &{1'b0, i_pprot};
-
   // checks
-  property p_pready_in_reset;
-    @(posedge i_clk) !i_rst_n |-> !o_pready;
-  endproperty
-
   property p_tbl_req_held;
     @(posedge i_clk) disable iff (!i_rst_n)
     o_tbl_req_valid && !i_tbl_ack |=> o_tbl_req_valid && $stable(o_tbl_req);
@@ -423,8 +446,6 @@ module bcr_eq_regs
         && (int'(m_r) >= 1) && (int'(m_r) <= EQ_M_MAX) && (amp_r != '0);
   endproperty
 
-  a_pready_in_reset :
-  assert property (p_pready_in_reset);
   a_tbl_req_held :
   assert property (p_tbl_req_held);
   a_ack_needs_req :

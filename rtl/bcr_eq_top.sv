@@ -37,9 +37,15 @@ module bcr_eq_top
 );
 
   // elaboration checks
-  if (LANES % GROUP != 0 || 64 % LANES != 0) begin : g_bad_lanes
-    $error("LANES must divide 64 and be a multiple of 8");
-  end
+  bcr_build_checks #(
+      .LINE_BEATS   (EQ_DELAY_BEATS),
+      .LINE_NEED    (TB_MAX + ELIGIBLE_LAT + ACQ_MAX + DEC_LEAD),
+      .QUEUE_ENTRIES(EQ_QUEUE_DEPTH),
+      .LINE_BURSTS  (EQ_BURSTS_IN_LINE),
+      .SEQUENCE_W   (EQ_SEQ_W),
+      .SEQUENCE_SPAN(EQ_QUEUE_DEPTH)
+  ) u_build_checks ();
+
   if (NTAPS % 2 != 1 || NTAPS < 3 || HALF >= LANES) begin : g_bad_ntaps
     $error("NTAPS must be odd, at least 3, and reach less than one beat");
   end
@@ -49,18 +55,9 @@ module bcr_eq_top
   if (EQ_M_MAX < 1 || EQ_M_MAX > LANES || 2 * EQ_M_MAX > T_MIN) begin : g_bad_m_max
     $error("M_MAX out of range");
   end
-  if (EQ_DELAY_BEATS < TB_MAX + ELIGIBLE_LAT + ACQ_MAX + DEC_LEAD) begin : g_bad_delay
-    $error("delay line shorter than the acquisition at T_MAX and M_MAX");
-  end
   if (LANES == 64 && NTAPS == 7 && T_MAX == 512 && EQ_M_MAX == 16
       && EQ_DELAY_BEATS > EQ_DELAY_PROD_MAX) begin : g_bad_prod_delay
     $error("production delay line over 256 beats");
-  end
-  if (EQ_QUEUE_DEPTH < EQ_BURSTS_IN_LINE + 1) begin : g_bad_queue
-    $error("descriptor queue shallower than the bursts in the delay line");
-  end
-  if ((1 << EQ_SEQ_W) < 2 * EQ_QUEUE_DEPTH) begin : g_bad_seq
-    $error("sequence numbers wrap inside the block");
   end
 
   // configuration and training memory

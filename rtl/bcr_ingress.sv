@@ -47,256 +47,126 @@ module bcr_ingress
   localparam int GAP_W = $clog2(START_SPACING + 1);
   localparam int LINE_DELAY = DELAY - 2;
 
-  if (DELAY < 6) begin : g_bad_delay
-    $error("bcr_ingress: DELAY %0d is under 6", DELAY);
-  end
-
   if ((1 << LANE_SHIFT) != LANES) begin : g_bad_lanes
     $error("bcr_ingress: LANES %0d is not a power of two", LANES);
   end
 
-  typedef struct packed {
-    side_t side;
-    beat_t data;
-  } line_word_t;
+  // framing, burst fields, window position, look-ahead stage and delay line
+  logic                   take_start;
+  logic  [WIN_BEAT_W-1:0] start_win_end;
+  logic  [    SLOT_W-1:0] free_slot;
+  logic                   admit;
+  logic                   in_valid;
+  logic  [LANE_CNT_W-1:0] in_lanes;
+  logic  [     SEQ_W-1:0] burst_seq;
+  logic  [     SRC_W-1:0] burst_src;
+  logic  [      TS_W-1:0] burst_time;
+  logic                   burst_admit;
+  logic  [    SLOT_W-1:0] burst_slot;
+  logic                   hold_valid;
+  beat_t                  hold_data;
+  logic                   hold_first;
+  logic                   hold_tlast;
+  logic  [LANE_CNT_W-1:0] hold_lanes;
+  logic                   hold_win;
+  logic                   hold_win_end;
+  logic  [WIN_BEAT_W-1:0] hold_idx;
+  logic                   hold_end;
+  side_t                  hold_side;
 
-  // time base
-  logic [TS_W-1:0] now_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      now_r <= '0;
-    end else begin
-      now_r <= now_r + 1'b1;
-    end
-  end
-
-  assign o_now = now_r;
-
-  // input register and framing
-  logic                       in_valid_r;
-  beat_t                      in_data_r;
-  tuser_in_t                  in_user_r;
-  logic                       in_last_r;
-  logic      [LANE_CNT_W-1:0] in_lanes;
-  logic                       take_start;
-  logic                       take;
-  logic                       framing_err;
-
-  bcr_framer #(
-      .SPACING(START_SPACING)
-  ) u_framer (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_s_tvalid   (i_s_tvalid),
-      .i_s_tdata    (i_s_tdata),
-      .i_s_tuser    (i_s_tuser),
-      .i_s_tlast    (i_s_tlast),
-      .o_valid      (in_valid_r),
-      .o_data       (in_data_r),
-      .o_user       (in_user_r),
-      .o_last       (in_last_r),
-      .o_take_start (take_start),
-      .o_take       (take),
-      .o_framing_err(framing_err)
+  bcr_burst_front #(
+      .DELAY     (DELAY),
+      .TIME_W    (TS_W),
+      .SEQUENCE_W(SEQ_W),
+      .SLOT_COUNT(SLOTS),
+      .HEAD_W    (WIN_BEAT_W),
+      .SIDE_W    ($bits(side_t))
+  ) u_front (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_s_tvalid      (i_s_tvalid),
+      .i_s_tdata       (i_s_tdata),
+      .i_s_tuser       (i_s_tuser),
+      .i_s_tlast       (i_s_tlast),
+      .o_now           (o_now),
+      .o_in_valid      (in_valid),
+      .o_in_lanes      (in_lanes),
+      .o_take_start    (take_start),
+      .i_head_end      (start_win_end),
+      .i_slot_free     (i_slot_free),
+      .o_admit         (admit),
+      .o_free_slot     (free_slot),
+      .o_burst_seq     (burst_seq),
+      .o_burst_src     (burst_src),
+      .o_burst_time    (burst_time),
+      .o_burst_admit   (burst_admit),
+      .o_burst_slot    (burst_slot),
+      .o_hold_valid    (hold_valid),
+      .o_hold_data     (hold_data),
+      .o_hold_first    (hold_first),
+      .o_hold_tlast    (hold_tlast),
+      .o_hold_lanes    (hold_lanes),
+      .o_hold_head     (hold_win),
+      .o_hold_head_end (hold_win_end),
+      .o_hold_idx      (hold_idx),
+      .o_hold_end      (hold_end),
+      .o_hold_side     (hold_side),
+      .o_dl_valid      (o_dl_valid),
+      .o_dl_data       (o_dl_data),
+      .o_dl_side       (o_dl_side),
+      .o_ev_burst_in   (o_ev_burst_in),
+      .o_ev_framing_err(o_ev_framing_err),
+      .o_ev_truncated  (o_ev_truncated)
   );
 
-  assign in_lanes = lane_count(in_last_r, in_user_r.lanes);
-
-  // settings and time of the registered beat
-  est_cfg_t            in_cfg_r;
-  logic     [TS_W-1:0] in_time_r;
+  // settings of the registered beat, and of its burst
+  est_cfg_t in_cfg_r;
+  est_cfg_t burst_cfg_r;
 
   always_ff @(posedge i_clk) begin
     if (i_s_tvalid) begin
-      in_cfg_r  <= i_est_cfg;
-      in_time_r <= now_r;
+      in_cfg_r <= i_est_cfg;
     end
   end
-
-  // admission
-  logic [SLOT_W-1:0] free_slot;
-
-  always_comb begin
-    free_slot = '0;
-    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
-      if (i_slot_free[slot]) begin
-        free_slot = SLOT_W'(slot);
-      end
-    end
-  end
-
-  // burst fields, loaded with the first beat
-  logic     [     SEQ_W-1:0] seq_r;
-  logic     [     SEQ_W-1:0] burst_seq_r;
-  logic     [     SRC_W-1:0] burst_src_r;
-  est_cfg_t                  burst_cfg_r;
-  logic     [      TS_W-1:0] burst_time_r;
-  logic                      burst_admit_r;
-  logic     [    SLOT_W-1:0] burst_slot_r;
-  logic     [WIN_BEAT_W-1:0] burst_win_end_r;
-  logic     [WIN_BEAT_W-1:0] start_win_end;
 
   assign start_win_end = WIN_BEAT_W'((in_cfg_r.n >> LANE_SHIFT) - 1'b1);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      seq_r <= '0;
-    end else if (take_start) begin
-      seq_r <= seq_r + 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
     if (take_start) begin
-      burst_seq_r     <= seq_r;
-      burst_src_r     <= in_user_r.src;
-      burst_cfg_r     <= in_cfg_r;
-      burst_time_r    <= in_time_r;
-      burst_admit_r   <= |i_slot_free;
-      burst_slot_r    <= free_slot;
-      burst_win_end_r <= start_win_end;
+      burst_cfg_r <= in_cfg_r;
     end
-  end
-
-  // window position of the beat
-  logic [WIN_BEAT_W-1:0] win_next_r;
-  logic                  win_open_r;
-  logic [WIN_BEAT_W-1:0] beat_idx;
-  logic                  beat_win;
-  logic                  beat_win_end;
-
-  always_comb begin
-    if (take_start) begin
-      beat_idx     = '0;
-      beat_win     = 1'b1;
-      beat_win_end = (start_win_end == '0);
-    end else begin
-      beat_idx     = win_next_r;
-      beat_win     = win_open_r;
-      beat_win_end = win_open_r && (win_next_r == burst_win_end_r);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      win_open_r <= 1'b0;
-    end else if (take) begin
-      win_open_r <= beat_win && !beat_win_end;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (take) begin
-      win_next_r <= beat_idx + 1'b1;
-    end
-  end
-
-  // look-ahead stage
-  logic                   hold_valid_r;
-  beat_t                  hold_data_r;
-  logic                   hold_first_r;
-  logic                   hold_tlast_r;
-  logic  [LANE_CNT_W-1:0] hold_lanes_r;
-  logic                   hold_win_r;
-  logic                   hold_win_end_r;
-  logic  [WIN_BEAT_W-1:0] hold_idx_r;
-  logic                   framing_err_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hold_valid_r  <= 1'b0;
-      framing_err_r <= 1'b0;
-    end else begin
-      hold_valid_r  <= take;
-      framing_err_r <= framing_err;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (take) begin
-      hold_data_r    <= in_data_r;
-      hold_first_r   <= take_start;
-      hold_tlast_r   <= in_last_r;
-      hold_lanes_r   <= in_lanes;
-      hold_win_r     <= beat_win;
-      hold_win_end_r <= beat_win_end;
-      hold_idx_r     <= beat_idx;
-    end
-  end
-
-  // The held beat is the last of its burst on tlast, and also when the beat
-  // behind it is idle or carries any start, accepted or not.
-  logic  hold_end;
-  logic  hold_trunc;
-  side_t hold_side;
-
-  assign hold_end   = hold_tlast_r || !in_valid_r || in_user_r.start;
-  assign hold_trunc = !hold_tlast_r && hold_end;
-
-  always_comb begin
-    hold_side.first = hold_first_r;
-    hold_side.last  = hold_end;
-    hold_side.lanes = hold_lanes_r;
-    hold_side.src   = burst_src_r;
-    hold_side.seq   = burst_seq_r;
-    hold_side.trunc = hold_trunc;
   end
 
   // window tap
-  assign o_tap_valid = hold_valid_r && burst_admit_r && hold_win_r;
-  assign o_tap_data  = hold_data_r;
+  assign o_tap_valid = hold_valid && burst_admit && hold_win;
+  assign o_tap_data  = hold_data;
 
   always_comb begin
-    o_tap_side.first   = hold_first_r;
-    o_tap_side.last    = hold_win_end_r || hold_end;
-    o_tap_side.lanes   = hold_lanes_r;
-    o_tap_side.slot    = burst_slot_r;
-    o_tap_side.seq     = burst_seq_r;
+    o_tap_side.first   = hold_first;
+    o_tap_side.last    = hold_win_end || hold_end;
+    o_tap_side.lanes   = hold_lanes;
+    o_tap_side.slot    = burst_slot;
+    o_tap_side.seq     = burst_seq;
     o_tap_side.cfg     = burst_cfg_r;
-    o_tap_side.t_first = burst_time_r;
+    o_tap_side.t_first = burst_time;
   end
 
-  assign o_alloc_valid = hold_valid_r && hold_first_r && burst_admit_r;
-  assign o_alloc_slot  = burst_slot_r;
+  assign o_alloc_valid = hold_valid && hold_first && burst_admit;
+  assign o_alloc_slot  = burst_slot;
 
   // descriptor
-  assign o_desc_valid  = hold_valid_r && hold_win_r && (hold_win_end_r || hold_end);
+  assign o_desc_valid  = hold_valid && hold_win && (hold_win_end || hold_end);
 
   always_comb begin
-    o_desc.admitted = burst_admit_r;
+    o_desc.admitted = burst_admit;
     o_desc.cfg      = burst_cfg_r;
-    o_desc.n_eff    = (N_W'(hold_idx_r) << LANE_SHIFT) + N_W'(hold_lanes_r);
-    o_desc.src      = burst_src_r;
-    o_desc.seq      = burst_seq_r;
+    o_desc.n_eff    = (N_W'(hold_idx) << LANE_SHIFT) + N_W'(hold_lanes);
+    o_desc.src      = burst_src;
+    o_desc.seq      = burst_seq;
   end
 
-  // events
-  assign o_ev_burst_in    = hold_valid_r && hold_first_r;
-  assign o_ev_framing_err = framing_err_r;
-  assign o_ev_truncated   = hold_valid_r && hold_trunc;
-
-  // delay line
-  line_word_t line_in;
-  line_word_t line_out;
-
-  assign line_in.side = hold_side;
-  assign line_in.data = hold_data_r;
-
-  bcr_delay_line #(
-      .WIDTH($bits(line_word_t)),
-      .DELAY(LINE_DELAY)
-  ) u_line (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(hold_valid_r),
-      .i_data (line_in),
-      .o_valid(o_dl_valid),
-      .o_data (line_out)
-  );
-
-  assign o_dl_side = line_out.side;
-  assign o_dl_data = line_out.data;
+  logic unused_ok;
+  assign unused_ok = &{1'b0, in_valid, in_lanes, admit, free_slot, hold_tlast};
 
   // checks
   // Synthesis leaves out the check state below. Proof readers define
@@ -347,7 +217,7 @@ module bcr_ingress
   assign shadow_count = shadow_wr_r - shadow_rd_r;
   assign head_due     = (shadow_count != '0)
                      && (shadow_head.stamp == check_time_r - COUNT_W'(LINE_DELAY));
-  assign desc_owed = desc_owed_r || (hold_valid_r && hold_first_r);
+  assign desc_owed = desc_owed_r || (hold_valid && hold_first);
   assign out_first = o_dl_valid && o_dl_side.first;
   assign tap_first = o_tap_valid && o_tap_side.first;
 
@@ -364,7 +234,7 @@ module bcr_ingress
       tap_open_r   <= 1'b0;
     end else begin
       check_time_r <= check_time_r + 1'b1;
-      if (hold_valid_r) begin
+      if (hold_valid) begin
         shadow_wr_r <= shadow_wr_r + 1'b1;
       end
       if (o_dl_valid || head_due) begin
@@ -390,10 +260,10 @@ module bcr_ingress
   end
 
   always_ff @(posedge i_clk) begin
-    if (hold_valid_r) begin
+    if (hold_valid) begin
       shadow_r[shadow_wr_r].stamp <= check_time_r;
       shadow_r[shadow_wr_r].side  <= hold_side;
-      shadow_r[shadow_wr_r].data  <= hold_data_r;
+      shadow_r[shadow_wr_r].data  <= hold_data;
     end
   end
 
@@ -441,9 +311,9 @@ module bcr_ingress
   assert property (@(posedge i_clk) !i_rst_n || !o_desc_valid
                    || (desc_owed && (o_desc.seq == desc_seq_r)));
   a_desc_single :
-  assert property (@(posedge i_clk) !i_rst_n || !(hold_valid_r && hold_first_r) || !desc_owed_r);
+  assert property (@(posedge i_clk) !i_rst_n || !(hold_valid && hold_first) || !desc_owed_r);
   a_desc_by_last :
-  assert property (@(posedge i_clk) !i_rst_n || !(hold_valid_r && hold_end && desc_owed)
+  assert property (@(posedge i_clk) !i_rst_n || !(hold_valid && hold_end && desc_owed)
                    || o_desc_valid);
   a_desc_size :
   assert property (@(posedge i_clk) !i_rst_n || !o_desc_valid
@@ -516,11 +386,11 @@ module bcr_ingress
   endproperty
 
   property p_desc_single;
-    @(posedge i_clk) disable iff (!i_rst_n) (hold_valid_r && hold_first_r) |-> !desc_owed_r;
+    @(posedge i_clk) disable iff (!i_rst_n) (hold_valid && hold_first) |-> !desc_owed_r;
   endproperty
 
   property p_desc_by_last;
-    @(posedge i_clk) disable iff (!i_rst_n) (hold_valid_r && hold_end && desc_owed) |-> o_desc_valid;
+    @(posedge i_clk) disable iff (!i_rst_n) (hold_valid && hold_end && desc_owed) |-> o_desc_valid;
   endproperty
 
   property p_desc_size;

@@ -104,7 +104,14 @@ module bcr_regs
 
   // decode
   logic access;
+  logic write;
   logic [WORD_ADDR_W-1:0] word_addr;
+  logic aligned;
+  logic full_strobe;
+  logic [31:0] wdata;
+  logic done;
+  logic error;
+  logic [31:0] rdata;
   logic is_table;
   logic is_counter;
   logic is_tbl_valid;
@@ -127,8 +134,32 @@ module bcr_regs
   logic [6:0] wr_m_field;
   logic [4:0] wr_l_field;
 
-  assign access = i_rst_n && i_psel && i_penable;
-  assign word_addr = i_paddr[11:2];
+  bcr_apb_front #(
+      .WORD_ADDR_W(WORD_ADDR_W)
+  ) u_front (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_psel       (i_psel),
+      .i_penable    (i_penable),
+      .i_pwrite     (i_pwrite),
+      .i_paddr      (i_paddr),
+      .i_pwdata     (i_pwdata),
+      .i_pstrb      (i_pstrb),
+      .i_pprot      (i_pprot),
+      .o_pready     (o_pready),
+      .o_prdata     (o_prdata),
+      .o_pslverr    (o_pslverr),
+      .o_access     (access),
+      .o_write      (write),
+      .o_word       (word_addr),
+      .o_aligned    (aligned),
+      .o_full_strobe(full_strobe),
+      .o_wdata      (wdata),
+      .i_done       (done),
+      .i_rdata      (rdata),
+      .i_error      (error)
+  );
+
   assign is_table = (word_addr >= A_TABLE) && (word_addr < A_TABLE_END);
   assign is_counter = (word_addr >= A_COUNTER) && (word_addr < A_COUNTER_END);
   assign is_tbl_valid = (word_addr >= A_TBL_VALID) && (word_addr < A_TBL_VALID_END);
@@ -136,11 +167,11 @@ module bcr_regs
   assign sync_index = word_addr[1:0];
   assign counter_index = word_addr[3:0];
   assign tbl_word_index = word_addr[2:0];
-  assign strobe_bad = i_pwrite && (i_pstrb != 4'hf);
+  assign strobe_bad = write && !full_strobe;
 
-  assign wr_n_field = i_pwdata[10:0];
-  assign wr_m_field = i_pwdata[22:16];
-  assign wr_l_field = i_pwdata[4:0];
+  assign wr_n_field = wdata[10:0];
+  assign wr_m_field = wdata[22:16];
+  assign wr_l_field = wdata[4:0];
   assign wr_n = N_W'(wr_n_field);
 
   always_comb begin
@@ -158,11 +189,11 @@ module bcr_regs
         end
         A_CTRL: begin
           writable = 1'b1;
-          value_ok = (i_pwdata & ~CTRL_MASK) == '0;
+          value_ok = (wdata & ~CTRL_MASK) == '0;
         end
         A_EST_CFG: begin
           writable = 1'b1;
-          value_ok = ((i_pwdata & ~EST_CFG_MASK) == '0)
+          value_ok = ((wdata & ~EST_CFG_MASK) == '0)
                 && (wr_n_field[5:0] == '0)
                 && (int'(wr_n_field) >= N_MIN)
                 && (int'(wr_n_field) <= N_MAX)
@@ -171,21 +202,21 @@ module bcr_regs
         end
         A_QUAL_THR: begin
           writable = 1'b1;
-          value_ok = (i_pwdata & ~QUAL_THR_MASK) == '0;
+          value_ok = (wdata & ~QUAL_THR_MASK) == '0;
         end
         A_CPE_CFG: begin
           writable = 1'b1;
-          value_ok = ((i_pwdata & ~CPE_CFG_MASK) == '0)
+          value_ok = ((wdata & ~CPE_CFG_MASK) == '0)
                 && (int'(wr_l_field) >= L_MIN)
                 && (int'(wr_l_field) <= L_MAX);
         end
         A_SYNC_CFG: begin
           writable = 1'b1;
-          value_ok = (i_pwdata & ~SYNC_CFG_MASK) == '0;
+          value_ok = (wdata & ~SYNC_CFG_MASK) == '0;
         end
         A_STATUS, A_IRQ_EN: begin
           writable = 1'b1;
-          value_ok = (i_pwdata & ~STATUS_MASK) == '0;
+          value_ok = (wdata & ~STATUS_MASK) == '0;
         end
         default: begin
           mapped = 1'b0;
@@ -194,21 +225,20 @@ module bcr_regs
     end
   end
 
-  assign write_error = i_pwrite && (!mapped || !writable || strobe_bad || !value_ok);
-  assign read_error = !i_pwrite && !mapped;
+  assign write_error = write && (!mapped || !writable || strobe_bad || !value_ok);
+  assign read_error = !write && !mapped;
+  assign error = write_error || read_error;
 
   // table access waits for the port
   assign tbl_access = is_table && !write_error;
   assign o_tbl_req = access && tbl_access;
-  assign o_tbl.we = i_pwrite;
+  assign o_tbl.we = write;
   assign o_tbl.idx = SRC_W'(word_addr - A_TABLE);
-  assign o_tbl.wdata = i_pwdata;
+  assign o_tbl.wdata = wdata;
 
   assign reg_done = access && !tbl_access;
-  assign reg_write = reg_done && i_pwrite && !write_error;
-
-  assign o_pready = reg_done || (o_tbl_req && i_tbl_ack);
-  assign o_pslverr = reg_done && (write_error || read_error);
+  assign reg_write = reg_done && write && !write_error;
+  assign done = !tbl_access || i_tbl_ack;
 
   // counter read, over the counters alone
   logic [31:0] counter_rdata;
@@ -224,29 +254,29 @@ module bcr_regs
 
   // read mux
   always_comb begin
-    o_prdata = '0;
+    rdata = '0;
     if (is_table) begin
-      o_prdata = i_tbl_rdata;
+      rdata = i_tbl_rdata;
     end else if (is_counter) begin
-      o_prdata = counter_rdata;
+      rdata = counter_rdata;
     end else if (is_tbl_valid) begin
-      o_prdata = i_tbl_valid[32*tbl_word_index+:32];
+      rdata = i_tbl_valid[32*tbl_word_index+:32];
     end else if (is_sync_word) begin
-      o_prdata = sync_stage_r[sync_index];
+      rdata = sync_stage_r[sync_index];
     end else begin
       case (word_addr)
-        A_ID: o_prdata = ID_VALUE;
-        A_EST_CFG: o_prdata = {9'd0, 7'(m_r), 5'd0, 11'(n_r)};
-        A_QUAL_THR: o_prdata = {16'd0, thr_r};
-        A_CPE_CFG: o_prdata = {27'd0, cpe_l_r};
-        A_SYNC_CFG: o_prdata = {16'd0, sync_thr_r, 4'd0, sync_off_r};
-        A_STATUS: o_prdata = {24'd0, status_r};
-        A_IRQ_EN: o_prdata = {24'd0, irq_en_r};
-        default: o_prdata = '0;
+        A_ID: rdata = ID_VALUE;
+        A_EST_CFG: rdata = {9'd0, 7'(m_r), 5'd0, 11'(n_r)};
+        A_QUAL_THR: rdata = {16'd0, thr_r};
+        A_CPE_CFG: rdata = {27'd0, cpe_l_r};
+        A_SYNC_CFG: rdata = {16'd0, sync_thr_r, 4'd0, sync_off_r};
+        A_STATUS: rdata = {24'd0, status_r};
+        A_IRQ_EN: rdata = {24'd0, irq_en_r};
+        default: rdata = '0;
       endcase
     end
-    if (!i_pwrite && !mapped) begin
-      o_prdata = '0;
+    if (!write && !mapped) begin
+      rdata = '0;
     end
   end
 
@@ -267,17 +297,17 @@ module bcr_regs
           m_r <= M_W'(wr_m_field);
         end
         A_QUAL_THR: begin
-          thr_r <= i_pwdata[THR_W-1:0];
+          thr_r <= wdata[THR_W-1:0];
         end
         A_CPE_CFG: begin
           cpe_l_r <= wr_l_field;
         end
         A_SYNC_CFG: begin
-          sync_off_r <= i_pwdata[3:0];
-          sync_thr_r <= i_pwdata[15:8];
+          sync_off_r <= wdata[3:0];
+          sync_thr_r <= wdata[15:8];
         end
         A_IRQ_EN: begin
-          irq_en_r <= i_pwdata[STATUS_W-1:0];
+          irq_en_r <= wdata[STATUS_W-1:0];
         end
         default: begin
         end
@@ -293,9 +323,9 @@ module bcr_regs
       end
       sync_word_r <= '0;
     end else if (reg_write && is_sync_word) begin
-      sync_stage_r[sync_index] <= i_pwdata;
+      sync_stage_r[sync_index] <= wdata;
       if (sync_index == 2'd3) begin
-        sync_word_r <= {i_pwdata, sync_stage_r[2], sync_stage_r[1], sync_stage_r[0]};
+        sync_word_r <= {wdata, sync_stage_r[2], sync_stage_r[1], sync_stage_r[0]};
       end
     end
   end
@@ -303,8 +333,8 @@ module bcr_regs
   // commands
   logic clear_counters;
 
-  assign clear_counters = reg_write && (word_addr == A_CTRL) && i_pwdata[0];
-  assign o_tbl_clear = reg_write && (word_addr == A_CTRL) && i_pwdata[1];
+  assign clear_counters = reg_write && (word_addr == A_CTRL) && wdata[0];
+  assign o_tbl_clear = reg_write && (word_addr == A_CTRL) && wdata[1];
 
   // counter increments
   always_comb begin
@@ -359,7 +389,7 @@ module bcr_regs
     status_set[S_SEQ_ERR] = i_events.seq_err;
   end
 
-  assign status_clear = (reg_write && (word_addr == A_STATUS)) ? i_pwdata[STATUS_W-1:0] : '0;
+  assign status_clear = (reg_write && (word_addr == A_STATUS)) ? wdata[STATUS_W-1:0] : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -381,13 +411,9 @@ module bcr_regs
   assign o_cfg.sync_word = sync_word_r;
 
   logic unused_ok;
-  assign unused_ok = &{1'b0, i_pprot, i_paddr[1:0]};
+  assign unused_ok = &{1'b0, aligned};
 
   // checks
-  property p_pready_in_reset;
-    @(posedge i_clk) !i_rst_n |-> !o_pready;
-  endproperty
-
   property p_tbl_req_held;
     @(posedge i_clk) disable iff (!i_rst_n) o_tbl_req && !i_tbl_ack |=> o_tbl_req && $stable(
         o_tbl
@@ -405,8 +431,6 @@ module bcr_regs
         && (int'(cpe_l_r) >= L_MIN) && (int'(cpe_l_r) <= L_MAX);
   endproperty
 
-  a_pready_in_reset :
-  assert property (p_pready_in_reset);
   a_tbl_req_held :
   assert property (p_tbl_req_held);
   a_ack_needs_req :

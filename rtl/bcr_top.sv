@@ -33,26 +33,23 @@ module bcr_top
 );
 
   // elaboration checks
-  if (LANES % GROUP != 0 || 64 % LANES != 0) begin : g_bad_lanes
-    $error("LANES must divide 64 and be a multiple of 8");
-  end
+  bcr_build_checks #(
+      .LINE_BEATS   (DELAY_BEATS),
+      .LINE_NEED    (PASSES_MAX * PASS_CYCLES_MAX + FRONT_CYCLES + BACK_CYCLES),
+      .QUEUE_ENTRIES(QUEUE_DEPTH),
+      .LINE_BURSTS  (BURSTS_IN_LINE),
+      .SEQUENCE_W   (SEQ_W),
+      .SEQUENCE_SPAN(QUEUE_DEPTH + BUF_DEPTH)
+  ) u_build_checks ();
+
   if (N_MAX % 64 != 0 || N_MAX < N_MIN) begin : g_bad_n_max
     $error("N_MAX must be a multiple of 64 and at least N_MIN");
   end
   if (M_MAX < 1 || 2 * M_MAX >= N_MIN) begin : g_bad_m_max
     $error("M_MAX out of range");
   end
-  if (DELAY_BEATS < PASSES_MAX * PASS_CYCLES_MAX + FRONT_CYCLES + BACK_CYCLES) begin : g_bad_delay
-    $error("DELAY_BEATS does not cover the estimator at N_MAX and M_MAX");
-  end
   if (BUF_DEPTH < BUF_NEED) begin : g_bad_buffer
     $error("output buffer shallower than the sync wait and stall");
-  end
-  if (QUEUE_DEPTH < BURSTS_IN_LINE + 1) begin : g_bad_queue
-    $error("per-burst queues shallower than the bursts in the delay line");
-  end
-  if ((1 << SEQ_W) < 2 * (QUEUE_DEPTH + BUF_DEPTH)) begin : g_bad_seq
-    $error("sequence numbers wrap inside the block");
   end
 
   // configuration

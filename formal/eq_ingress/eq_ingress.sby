@@ -19,7 +19,7 @@ lanes8_ci: abc bmc3
 cover8: smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -D BCR_LANES=8 -D BCR_EQ_NTAPS=3 -D BCR_EQ_T_MAX=64 -D BCR_EQ_M_MAX=4 --top bcr_eq_ingress_check -G DELAY=6 bcr_pkg.sv bcr_eq_pkg.sv ram_1r1w_formal.sv bcr_delay_line.sv bcr_framer.sv ingress_store_free.sv bcr_eq_ingress.sv eq_ingress_sva.sv eq_ingress_check.sv
+read_slang -D FORMAL -D SYNTHESIS -D BCR_LANES=8 -D BCR_EQ_NTAPS=3 -D BCR_EQ_T_MAX=64 -D BCR_EQ_M_MAX=4 --top bcr_eq_ingress_check -G DELAY=6 bcr_pkg.sv bcr_eq_pkg.sv ram_1r1w_formal.sv bcr_delay_line.sv bcr_framer.sv bcr_burst_front.sv ingress_store_free.sv bcr_eq_ingress.sv eq_ingress_sva.sv eq_ingress_check.sv
 prep -top bcr_eq_ingress_check
 
 [files]
@@ -27,6 +27,7 @@ rtl/bcr_pkg.sv
 rtl/bcr_eq_pkg.sv
 rtl/bcr_delay_line.sv
 rtl/bcr_framer.sv
+rtl/bcr_burst_front.sv
 formal/eq_ingress/ingress_store_free.sv
 rtl/bcr_eq_ingress.sv
 formal/ingress/ram_1r1w_formal.sv
