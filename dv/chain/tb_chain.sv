@@ -1,6 +1,7 @@
 module tb;
   import bcr_pkg::*;
   import bcr_eq_pkg::*;
+  import tb_common_pkg::*;
 
   localparam int RESET_CYCLES = 4;
   localparam int CYCLES_MAX = 1_000_000;
@@ -36,18 +37,14 @@ module tb;
   logic cr_tlast;
 
   // apb of both blocks
-  logic eq_psel, eq_penable, eq_pwrite, eq_pready, eq_pslverr, eq_irq;
-  logic [11:0] eq_paddr;
-  logic [31:0] eq_pwdata, eq_prdata;
-  logic [3:0] eq_pstrb;
-  logic [2:0] eq_pprot;
-  logic cr_psel, cr_penable, cr_pwrite, cr_pready, cr_pslverr, cr_irq;
-  logic [11:0] cr_paddr;
-  logic [31:0] cr_pwdata, cr_prdata;
-  logic [3:0] cr_pstrb;
-  logic [2:0] cr_pprot;
-  int eq_apb_count, cr_apb_count, eq_apb_left, cr_apb_left;
-  bit eq_apb_busy, cr_apb_busy;
+  apb_req_t eq_req = '0;
+  logic eq_pready, eq_pslverr, eq_irq;
+  logic [31:0] eq_prdata;
+  apb_req_t cr_req = '0;
+  logic cr_pready, cr_pslverr, cr_irq;
+  logic [31:0] cr_prdata;
+  int eq_apb_count = 0;
+  int cr_apb_count = 0;
 
   bcr_eq_top u_eq (
       .i_clk      (clk),
@@ -62,13 +59,13 @@ module tb;
       .o_m_tlast  (link_tlast),
       .o_rec_valid(eq_rec_valid),
       .o_rec      (eq_rec),
-      .i_psel     (eq_psel),
-      .i_penable  (eq_penable),
-      .i_pwrite   (eq_pwrite),
-      .i_paddr    (eq_paddr),
-      .i_pwdata   (eq_pwdata),
-      .i_pstrb    (eq_pstrb),
-      .i_pprot    (eq_pprot),
+      .i_psel     (eq_req.psel),
+      .i_penable  (eq_req.penable),
+      .i_pwrite   (eq_req.pwrite),
+      .i_paddr    (eq_req.paddr),
+      .i_pwdata   (eq_req.pwdata),
+      .i_pstrb    (eq_req.pstrb),
+      .i_pprot    (eq_req.pprot),
       .o_pready   (eq_pready),
       .o_prdata   (eq_prdata),
       .o_pslverr  (eq_pslverr),
@@ -87,13 +84,13 @@ module tb;
       .o_m_tdata (cr_tdata),
       .o_m_tuser (cr_tuser),
       .o_m_tlast (cr_tlast),
-      .i_psel    (cr_psel),
-      .i_penable (cr_penable),
-      .i_pwrite  (cr_pwrite),
-      .i_paddr   (cr_paddr),
-      .i_pwdata  (cr_pwdata),
-      .i_pstrb   (cr_pstrb),
-      .i_pprot   (cr_pprot),
+      .i_psel    (cr_req.psel),
+      .i_penable (cr_req.penable),
+      .i_pwrite  (cr_req.pwrite),
+      .i_paddr   (cr_req.paddr),
+      .i_pwdata  (cr_req.pwdata),
+      .i_pstrb   (cr_req.pstrb),
+      .i_pprot   (cr_req.pprot),
       .o_pready  (cr_pready),
       .o_prdata  (cr_prdata),
       .o_pslverr (cr_pslverr),
@@ -109,9 +106,9 @@ module tb;
       .o_m_tlast  (link_tlast),
       .o_rec_valid(eq_rec_valid),
       .o_rec      (eq_rec),
-      .i_psel     (eq_psel),
-      .i_penable  (eq_penable),
-      .i_pwrite   (eq_pwrite),
+      .i_psel     (eq_req.psel),
+      .i_penable  (eq_req.penable),
+      .i_pwrite   (eq_req.pwrite),
       .o_pready   (eq_pready),
       .o_prdata   (eq_prdata),
       .o_pslverr  (eq_pslverr),
@@ -130,13 +127,13 @@ module tb;
       .o_m_tdata (cr_tdata),
       .o_m_tuser (cr_tuser),
       .o_m_tlast (cr_tlast),
-      .i_psel    (cr_psel),
-      .i_penable (cr_penable),
-      .i_pwrite  (cr_pwrite),
-      .i_paddr   (cr_paddr),
-      .i_pwdata  (cr_pwdata),
-      .i_pstrb   (cr_pstrb),
-      .i_pprot   (cr_pprot),
+      .i_psel    (cr_req.psel),
+      .i_penable (cr_req.penable),
+      .i_pwrite  (cr_req.pwrite),
+      .i_paddr   (cr_req.paddr),
+      .i_pwdata  (cr_req.pwdata),
+      .i_pstrb   (cr_req.pstrb),
+      .i_pprot   (cr_req.pprot),
       .o_pready  (cr_pready),
       .o_prdata  (cr_prdata),
       .o_pslverr (cr_pslverr),
@@ -144,53 +141,8 @@ module tb;
   );
 
   // tap table commands wait up to six cycles, source table accesses while the table is busy
-  tb_chain_apb #(
-      .FILE       ("eq/apb.txt"),
-      .CR         (0),
-      .RESET_CYCLES(RESET_CYCLES),
-      .TABLE_FIRST(12'h080),
-      .TABLE_LAST (12'h080),
-      .TABLE_WAIT (6)
-  ) u_eq_apb (
-      .i_clk    (clk),
-      .o_psel   (eq_psel),
-      .o_penable(eq_penable),
-      .o_pwrite (eq_pwrite),
-      .o_paddr  (eq_paddr),
-      .o_pwdata (eq_pwdata),
-      .o_pstrb  (eq_pstrb),
-      .o_pprot  (eq_pprot),
-      .i_pready (eq_pready),
-      .i_prdata (eq_prdata),
-      .i_pslverr(eq_pslverr),
-      .o_count  (eq_apb_count),
-      .o_busy   (eq_apb_busy),
-      .o_left   (eq_apb_left)
-  );
-
-  tb_chain_apb #(
-      .FILE       ("cr/apb.txt"),
-      .CR         (1),
-      .RESET_CYCLES(RESET_CYCLES),
-      .TABLE_FIRST(12'h400),
-      .TABLE_LAST (12'h7fc),
-      .TABLE_WAIT (TAIL)
-  ) u_cr_apb (
-      .i_clk    (clk),
-      .o_psel   (cr_psel),
-      .o_penable(cr_penable),
-      .o_pwrite (cr_pwrite),
-      .o_paddr  (cr_paddr),
-      .o_pwdata (cr_pwdata),
-      .o_pstrb  (cr_pstrb),
-      .o_pprot  (cr_pprot),
-      .i_pready (cr_pready),
-      .i_prdata (cr_prdata),
-      .i_pslverr(cr_pslverr),
-      .o_count  (cr_apb_count),
-      .o_busy   (cr_apb_busy),
-      .o_left   (cr_apb_left)
-  );
+  apb_requester eq_apb = new("eq/apb.txt");
+  apb_requester cr_apb = new("cr/apb.txt");
 
   always #1 clk = ~clk;
 
@@ -205,20 +157,11 @@ module tb;
   bit stim_done = 0;
 
   // equalizer beats and records, at their cycles
-  int eq_out_fd;
-  int eq_out_line = 0;
-  bit eq_out_more = 0;
-  int eq_out_cycle;
-  bit eq_out_last;
-  logic [TUSER_IN_W-1:0] eq_out_user;
-  logic [BEAT_W-1:0] eq_out_data;
-  int eq_out_count = 0;
-
-  int eq_rec_fd;
-  int eq_rec_line = 0;
-  bit eq_rec_more = 0;
-  int eq_rec_cycle;
+  cycle_file eq_out_file;
+  cycle_file eq_rec_file;
+  tb_eq_pkg::beat_want_t eq_out_want;
   logic [EQ_REC_W-1:0] eq_rec_value;
+  int eq_out_count = 0;
   int eq_rec_count = 0;
 
   // carrier recovery beats in order, each with the sent symbols that it is scored against
@@ -248,38 +191,15 @@ module tb;
   int estimated = 0;
 
   function automatic void setup_fail(input string msg);
-    $display("FAIL %s %s", name, msg);
-    $fatal(1, "testbench setup failed");
+    vector_fail(name, msg);
   endfunction
 
   function automatic int open_read(input string file);
-    int fd;
-    fd = $fopen({build, "/", file}, "r");
-    if (fd == 0) setup_fail($sformatf("cannot open %s/%s", build, file));
-    return fd;
-  endfunction
-
-  // next line with text, zero at the end of the file
-  function automatic bit next_line(input int fd, inout int line_no, output string line);
-    forever begin
-      line = "";
-      if ($fgets(line, fd) == 0) return 0;
-      line_no++;
-      if (line.len() > 1 && line.getc(0) != "#") return 1;
-    end
+    return vector_open(name, build, file);
   endfunction
 
   function automatic void read_cycles();
-    int fd;
-    int line_no;
-    string line;
-    fd = open_read("cycles.txt");
-    line_no = 0;
-    if (!next_line(fd, line_no, line) || $sscanf(line, "%d", cycles) != 1
-        || cycles < 1 || cycles > CYCLES_MAX) begin
-      setup_fail("cycles.txt cannot be read");
-    end
-    $fclose(fd);
+    cycles = read_number(name, build, "cycles.txt", 1, CYCLES_MAX);
   endfunction
 
   function automatic void read_bursts();
@@ -301,25 +221,16 @@ module tb;
   endfunction
 
   function automatic void next_eq_out();
-    string line;
-    int prev;
-    prev = eq_out_more ? eq_out_cycle : -1;
-    eq_out_more = next_line(eq_out_fd, eq_out_line, line);
-    if (!eq_out_more) return;
-    if ($sscanf(line, "%d %d %h %h", eq_out_cycle, eq_out_last, eq_out_user, eq_out_data) != 4
-        || eq_out_cycle <= prev) begin
-      setup_fail($sformatf("eq/exp_out.txt line %0d cannot be read", eq_out_line));
+    eq_out_file.next(4);
+    if (eq_out_file.more && !tb_eq_pkg::read_out(eq_out_file.words, eq_out_want)) begin
+      eq_out_file.fail();
     end
   endfunction
 
   function automatic void next_eq_rec();
-    string line;
-    int prev;
-    prev = eq_rec_more ? eq_rec_cycle : -1;
-    eq_rec_more = next_line(eq_rec_fd, eq_rec_line, line);
-    if (!eq_rec_more) return;
-    if ($sscanf(line, "%d %h", eq_rec_cycle, eq_rec_value) != 2 || eq_rec_cycle <= prev) begin
-      setup_fail($sformatf("eq/exp_rec.txt line %0d cannot be read", eq_rec_line));
+    eq_rec_file.next(2);
+    if (eq_rec_file.more && !tb_eq_pkg::read_rec(eq_rec_file.words, eq_rec_value)) begin
+      eq_rec_file.fail();
     end
   endfunction
 
@@ -334,17 +245,13 @@ module tb;
 
   // equalizer input of the coming cycle
   function automatic void drive_stim();
-    string line;
-    int rst_bit;
-    int valid_bit;
-    int last_bit;
-    logic [TUSER_IN_W-1:0] user;
-    logic [BEAT_W-1:0] data;
+    string words[$];
+    tb_eq_pkg::stim_t stim;
     if (cycle < 0) begin
       rst_n <= 1'b0;
       return;
     end
-    if (!stim_done && (cycle >= cycles || !next_line(stim_fd, stim_line, line))) begin
+    if (!stim_done && (cycle >= cycles || !next_words(stim_fd, stim_line, words))) begin
       stim_done = 1;
     end
     if (stim_done) begin
@@ -355,14 +262,14 @@ module tb;
       eq_tdata <= '0;
       return;
     end
-    if ($sscanf(line, "%d %d %d %h %h", rst_bit, valid_bit, last_bit, user, data) != 5) begin
+    if (!tb_eq_pkg::read_stim(words, stim)) begin
       setup_fail($sformatf("eq/stim.txt line %0d cannot be read", stim_line));
     end
-    rst_n <= rst_bit != 0;
-    eq_tvalid <= valid_bit != 0;
-    eq_tlast <= last_bit != 0;
-    eq_tuser <= user;
-    eq_tdata <= data;
+    rst_n <= stim.rst_n;
+    eq_tvalid <= stim.valid;
+    eq_tlast <= stim.last;
+    eq_tuser <= stim.user;
+    eq_tdata <= stim.data;
   endfunction
 
   function automatic int symbol_diffs(input logic [BEAT_W-1:0] got, input logic [BEAT_W-1:0] want,
@@ -391,19 +298,19 @@ module tb;
   function automatic void check_eq_out();
     string where;
     int diffs;
-    if (eq_out_more && eq_out_cycle == cycle) begin
-      where = $sformatf("cycle %0d eq/exp_out.txt line %0d", cycle, eq_out_line);
+    if (eq_out_file.more && eq_out_file.cycle == cycle) begin
+      where = $sformatf("cycle %0d eq/exp_out.txt line %0d", cycle, eq_out_file.line);
       tb_eq_pkg::count();
       eq_out_count++;
       if (link_tvalid !== 1'b1) begin
         tb_eq_pkg::error($sformatf("%s: no equalizer output beat", where));
       end else begin
-        if (link_tlast !== eq_out_last || link_tuser !== eq_out_user) begin
+        if (link_tlast !== eq_out_want.last || link_tuser !== eq_out_want.user) begin
           tb_eq_pkg::error($sformatf("%s: tlast %b tuser 0x%04h, expected tlast %b tuser 0x%04h",
-                                     where, link_tlast, link_tuser, eq_out_last, eq_out_user));
+                                     where, link_tlast, link_tuser, eq_out_want.last, eq_out_want.user));
         end
-        if (link_tdata !== eq_out_data) begin
-          diffs = symbol_diffs(link_tdata, eq_out_data, where);
+        if (link_tdata !== eq_out_want.data) begin
+          diffs = symbol_diffs(link_tdata, eq_out_want.data, where);
           tb_eq_pkg::error($sformatf("%s: tdata differs in %0d of %0d symbols", where, diffs,
                                      2 * LANES));
         end
@@ -415,12 +322,12 @@ module tb;
   endfunction
 
   function automatic void check_eq_rec();
-    if (eq_rec_more && eq_rec_cycle == cycle) begin
+    if (eq_rec_file.more && eq_rec_file.cycle == cycle) begin
       tb_eq_pkg::count();
       eq_rec_count++;
       if (eq_rec_valid !== 1'b1 || eq_rec !== eq_rec_value) begin
         tb_eq_pkg::error($sformatf("cycle %0d eq/exp_rec.txt line %0d: o_rec_valid %b record 0x%h, expected 0x%h",
-                                   cycle, eq_rec_line, eq_rec_valid, eq_rec, eq_rec_value));
+                                   cycle, eq_rec_file.line, eq_rec_valid, eq_rec, eq_rec_value));
       end
       next_eq_rec();
     end else if (eq_rec_valid !== 1'b0) begin
@@ -504,24 +411,65 @@ module tb;
     next_cr_out();
   endfunction
 
+  // apb requesters
+  function automatic void apb_report();
+    while (eq_apb.errors.size() > 0) begin
+      tb_eq_pkg::error(eq_apb.errors.pop_front());
+    end
+    tb_eq_pkg::count(eq_apb.checks);
+    eq_apb.checks = 0;
+    while (cr_apb.errors.size() > 0) begin
+      tb_pkg::error(cr_apb.errors.pop_front());
+    end
+    tb_pkg::count(cr_apb.checks);
+    cr_apb.checks = 0;
+  endfunction
+
+  function automatic void read_apb();
+    tb_common_pkg::read_apb(name, build, "eq/apb.txt", eq_apb.ops);
+    eq_apb.table_first = 12'h080;
+    eq_apb.table_last = 12'h080;
+    eq_apb.table_wait = 6;
+    tb_common_pkg::read_apb(name, build, "cr/apb.txt", cr_apb.ops);
+    cr_apb.table_first = 12'h400;
+    cr_apb.table_last = 12'h7fc;
+    cr_apb.table_wait = TAIL;
+  endfunction
+
+  function automatic void apb_sample();
+    eq_apb.sample(cycle, rst_n, eq_pready, eq_prdata, eq_pslverr);
+    cr_apb.sample(cycle, rst_n, cr_pready, cr_prdata, cr_pslverr);
+    eq_apb_count += int'(eq_apb.done);
+    cr_apb_count += int'(cr_apb.done);
+    apb_report();
+  endfunction
+
+  function automatic void apb_drive();
+    eq_req <= eq_apb.drive(cycle, rst_n, 1'b0);
+    cr_req <= cr_apb.drive(cycle, rst_n, 1'b0);
+    apb_report();
+  endfunction
+
   function automatic void edge_work();
     if (cycle >= 0) begin
       check_eq_out();
       check_eq_rec();
       check_cr_out();
+      apb_sample();
     end
     cycle++;
     drive_stim();
+    apb_drive();
   endfunction
 
   function automatic void leftovers();
-    if (eq_out_more) begin
-      tb_eq_pkg::error($sformatf("eq/exp_out.txt line %0d (cycle %0d) never reached", eq_out_line,
-                                 eq_out_cycle));
+    if (eq_out_file.more) begin
+      tb_eq_pkg::error($sformatf("eq/exp_out.txt line %0d (cycle %0d) never reached", eq_out_file.line,
+                                 eq_out_file.cycle));
     end
-    if (eq_rec_more) begin
-      tb_eq_pkg::error($sformatf("eq/exp_rec.txt line %0d (cycle %0d) never reached", eq_rec_line,
-                                 eq_rec_cycle));
+    if (eq_rec_file.more) begin
+      tb_eq_pkg::error($sformatf("eq/exp_rec.txt line %0d (cycle %0d) never reached", eq_rec_file.line,
+                                 eq_rec_file.cycle));
     end
     if (cr_out_more) begin
       tb_pkg::error($sformatf("cr/exp_out.txt line %0d never reached", cr_out_line));
@@ -530,11 +478,11 @@ module tb;
       tb_pkg::error($sformatf("%0d of %0d bursts left the carrier recovery", cr_burst,
                               burst_count));
     end
-    if (eq_apb_left != 0 || eq_apb_busy) begin
-      tb_eq_pkg::error($sformatf("%0d equalizer apb accesses not done", eq_apb_left));
+    if (!eq_apb.idle()) begin
+      tb_eq_pkg::error($sformatf("%0d equalizer apb accesses not done", eq_apb.left()));
     end
-    if (cr_apb_left != 0 || cr_apb_busy) begin
-      tb_pkg::error($sformatf("%0d carrier recovery apb accesses not done", cr_apb_left));
+    if (!cr_apb.idle()) begin
+      tb_pkg::error($sformatf("%0d carrier recovery apb accesses not done", cr_apb.left()));
     end
   endfunction
 
@@ -557,9 +505,10 @@ module tb;
 
     read_cycles();
     read_bursts();
+    read_apb();
     stim_fd = open_read("eq/stim.txt");
-    eq_out_fd = open_read("eq/exp_out.txt");
-    eq_rec_fd = open_read("eq/exp_rec.txt");
+    eq_out_file = new(name, build, "eq/exp_out.txt");
+    eq_rec_file = new(name, build, "eq/exp_rec.txt");
     cr_out_fd = open_read("cr/exp_out.txt");
     next_eq_out();
     next_eq_rec();

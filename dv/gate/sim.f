@@ -4,6 +4,7 @@
 +incdir+dv/top
 rtl/bcr_pkg.sv
 -f dv/models/models.f
+dv/common/tb_common_pkg.sv
 dv/top/tb_pkg.sv
 dv/top/tb_port_checks.sv
 dv/top/tb_cover.sv

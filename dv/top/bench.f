@@ -1,5 +1,6 @@
 +incdir+dv/top
 -f dv/models/models.f
+dv/common/tb_common_pkg.sv
 dv/top/tb_pkg.sv
 dv/top/tb_port_checks.sv
 dv/top/tb_cover.sv

@@ -5,6 +5,7 @@
 
 module tb;
   import bcr_pkg::*;
+  import tb_common_pkg::*;
 
   localparam int RAW_W = $bits(tuser_out_raw_t);
   localparam int SYM_PAIR_W = 2 * SYM_W;
@@ -92,18 +93,6 @@ module tb;
   assign res_push_seq = dut.res_push_seq;
 `endif
 
-  typedef struct {
-    int cycle;
-    bit at_end;
-    bit write;
-    logic [11:0] addr;
-    logic [31:0] data;
-    bit data_any;
-    bit slverr;
-    logic [3:0] strb;
-    int line;
-  } apb_op_t;
-
   string name;
   string build;
   int drain_max = DRAIN_MAX;
@@ -132,7 +121,6 @@ module tb;
   int push_cycle[$];
   logic [SEQ_W-1:0] push_seq[$];
 
-  apb_op_t apb_ops[$];
   bit counters_cleared = 0;
 
   // A netlist keeps no result queue pushes, so its run gives +skip_latency to pass over the
@@ -169,97 +157,23 @@ module tb;
   int ov_overrun;
   int ov_dropped;
 
-  // apb master
-  typedef enum int {
-    APB_IDLE,
-    APB_SETUP,
-    APB_ACCESS
-  } apb_state_e;
-  apb_state_e apb_state = APB_IDLE;
-  int apb_next = 0;
-  int apb_wait = 0;
-  bit apb_reset_seen = 0;
+  // apb requester, source table accesses may wait while the table is busy
+  apb_requester apb = new("apb.txt");
 
   // interrupt enables as last written, for the o_irq checks
   logic [7:0] irq_enable = '0;
 
   // files
   function automatic void setup_fail(input string msg);
-    $display("FAIL %s %s", name, msg);
-    $fatal(1, "testbench setup failed");
+    vector_fail(name, msg);
   endfunction
 
   function automatic int open_read(input string file);
-    int fd;
-    fd = $fopen({build, "/", file}, "r");
-    if (fd == 0) begin
-      setup_fail($sformatf("cannot open %s/%s", build, file));
-    end
-    return fd;
+    return vector_open(name, build, file);
   endfunction
 
-  function automatic bit is_space(input byte c);
-    return c == " " || c == "\t" || c == "\n" || c == 8'd13;
-  endfunction
-
-  function automatic bit is_bit(input int value);
+  function automatic bit is_flag(input int value);
     return value == 0 || value == 1;
-  endfunction
-
-  // next line that is neither blank nor a comment
-  function automatic bit next_line(input int fd, inout int line_no, output string line);
-    int i;
-    forever begin
-      line = "";
-      if ($fgets(line, fd) == 0) begin
-        return 0;
-      end
-      line_no++;
-      i = 0;
-      forever begin
-        if (i == line.len() || !is_space(line.getc(i))) break;
-        i++;
-      end
-      if (i < line.len() && line.getc(i) != "#") begin
-        return 1;
-      end
-    end
-  endfunction
-
-  function automatic void split(input string line, output string words[$]);
-    int start;
-    words.delete();
-    start = -1;
-    for (int i = 0; i <= line.len(); i++) begin
-      if (i == line.len() || is_space(line.getc(i))) begin
-        if (start >= 0) begin
-          words.push_back(line.substr(start, i - 1));
-        end
-        start = -1;
-      end else if (start < 0) begin
-        start = i;
-      end
-    end
-  endfunction
-
-  function automatic bit is_hex(input string word);
-    if (word.len() == 0) return 0;
-    for (int i = 0; i < word.len(); i++) begin
-      byte c;
-      c = word.getc(i);
-      if (!((c >= "0" && c <= "9") || (c >= "a" && c <= "f") || (c >= "A" && c <= "F"))) begin
-        return 0;
-      end
-    end
-    return 1;
-  endfunction
-
-  function automatic bit is_dec(input string word);
-    if (word.len() == 0) return 0;
-    for (int i = 0; i < word.len(); i++) begin
-      if (word.getc(i) < "0" || word.getc(i) > "9") return 0;
-    end
-    return 1;
   endfunction
 
   // a negative latency limit means none
@@ -311,7 +225,7 @@ module tb;
       fields = $sscanf(line, "%d %h %h", last, user, data);
       unknown = $isunknown({user, data});
       wide = user[TUSER_OUT_W+:4] != 0 || data[BEAT_W+:4] != 0;
-      if (fields != 3 || !is_bit(last) || unknown || wide) begin
+      if (fields != 3 || !is_flag(last) || unknown || wide) begin
         setup_fail($sformatf("exp.txt line %0d cannot be read", line_no));
       end
       exp_last.push_back(last[0]);
@@ -399,28 +313,36 @@ module tb;
       op.at_end = (words[0] == "end");
       op.cycle = op.at_end ? -1 : words[0].atoi();
       op.write = (words[1] == "W");
-      op.data_any = (!op.write && words[3] == "x");
+      op.rdata_any = (!op.write && words[3] == "x");
       op.strb = op.write ? 4'hf : 4'h0;
       readable = op.at_end || is_dec(words[0]);
       readable &= words[1] == "W" || words[1] == "R";
-      readable &= is_hex(words[2]) && (op.data_any || is_hex(words[3]));
-      readable &= words[4] == "0" || words[4] == "1";
-      readable &= words.size() == 5 || (op.write && is_hex(words[5]));
+      readable &= is_hex(words[2], 12) && (op.rdata_any || is_hex(words[3], 32));
+      readable &= is_bit(words[4]);
+      readable &= words.size() == 5 || (op.write && is_hex(words[5], 4));
       if (!readable) begin
         setup_fail($sformatf("apb.txt line %0d cannot be read", line_no));
       end
-      op.addr   = 12'(words[2].atohex());
-      op.data   = op.data_any ? '0 : 32'(words[3].atohex());
-      op.slverr = (words[4] == "1");
+      op.addr  = 12'(hex_value(words[2]));
+      op.data  = op.write ? 32'(hex_value(words[3])) : '0;
+      op.rdata = (op.write || op.rdata_any) ? '0 : 32'(hex_value(words[3]));
+      op.err   = (words[4] == "1");
       if (words.size() == 6) begin
-        op.strb = 4'(words[5].atohex());
+        op.strb = 4'(hex_value(words[5]));
       end
       if (op.write && op.addr == ADDR_CTRL && op.data[0]) begin
         counters_cleared = 1;
       end
-      apb_ops.push_back(op);
+      apb.ops.push_back(op);
     end
     $fclose(fd);
+    apb.table_first = ADDR_TABLE_FIRST;
+    apb.table_last = ADDR_TABLE_LAST;
+    apb.table_wait = APB_WAIT_MAX;
+    apb.wait_max = APB_WAIT_MAX;
+    apb.late_ok = 1;
+    apb.reset_ok = 1;
+    apb.hold_idle = 1;
   endfunction
 
   // stimulus, one line per cycle
@@ -451,7 +373,7 @@ module tb;
     end
 
     fields   = $sscanf(line, "%d %d %d %h %h %d", r, valid, last, user, data, ready);
-    flags_ok = is_bit(r) && is_bit(valid) && is_bit(last) && is_bit(ready);
+    flags_ok = is_flag(r) && is_flag(valid) && is_flag(last) && is_flag(ready);
     unknown  = $isunknown({user, data});
     if (fields != 6 || !flags_ok || unknown || user[TUSER_IN_W+:4] != 0 || data[BEAT_W+:4] != 0)
     begin
@@ -781,74 +703,44 @@ module tb;
     end
   endfunction
 
-  // apb master
+  // apb requester
   function automatic void add_counter_read(input logic [11:0] addr, input logic [31:0] value);
     apb_op_t op;
     op.cycle = -1;
     op.at_end = 1;
     op.write = 0;
     op.addr = addr;
-    op.data = value;
-    op.data_any = 0;
-    op.slverr = 0;
+    op.data = '0;
     op.strb = 4'h0;
+    op.err = 0;
+    op.rdata_any = 0;
+    op.rdata = value;
     op.line = 0;
-    apb_ops.push_back(op);
+    apb.ops.push_back(op);
   endfunction
 
-  function automatic string op_text(input apb_op_t op);
-    string source;
-    source = (op.line > 0) ? $sformatf("apb.txt line %0d", op.line) : "counter check";
-    return $sformatf("%s %s 0x%03h", source, op.write ? "W" : "R", op.addr);
+  function automatic void apb_report();
+    while (apb.errors.size() > 0) begin
+      tb_pkg::error(apb.errors.pop_front());
+    end
+    tb_pkg::count(apb.checks);
+    apb.checks = 0;
   endfunction
 
   function automatic void apb_sample();
     apb_op_t op;
-    if (apb_state == APB_SETUP) begin
-      apb_state = APB_ACCESS;
+    apb.sample(cycle, rst_n, pready, prdata, pslverr);
+    apb_report();
+    if (!apb.done) begin
       return;
     end
-    if (apb_state != APB_ACCESS) begin
-      return;
-    end
-    op = apb_ops[apb_next];
-    if (!rst_n) begin
-      apb_reset_seen = 1;
-    end
-    if (pready !== 1'b1) begin
-      apb_wait++;
-      if (apb_wait > APB_WAIT_MAX) begin
-        tb_pkg::error($sformatf(
-                      "cycle %0d: %s, o_pready low for %0d cycles", cycle, op_text(op), apb_wait));
-        apb_state = APB_IDLE;
-        apb_next++;
-      end
-      return;
-    end
-
-    tb_pkg::count();
-    if (pslverr !== op.slverr) begin
-      tb_pkg::error(
-          $sformatf(
-          "cycle %0d: %s pslverr got %0b expected %0b", cycle, op_text(op), pslverr, op.slverr));
-    end
-    if (!op.write && !op.data_any && prdata !== op.data) begin
-      tb_pkg::error(
-          $sformatf(
-          "cycle %0d: %s prdata got 0x%08h expected 0x%08h", cycle, op_text(op), prdata, op.data));
-    end
-    if (apb_wait > 0 && !apb_reset_seen && (op.addr < ADDR_TABLE_FIRST || op.addr > ADDR_TABLE_LAST))
-    begin
-      tb_pkg::error($sformatf("cycle %0d: %s took %0d wait states", cycle, op_text(op), apb_wait));
-    end
+    op = apb.done_op;
     if (pslverr === 1'b0 && op.write && op.addr == ADDR_IRQ_EN) begin
       irq_enable = op.data[7:0];
     end
     if (pslverr === 1'b0 && !op.write && op.addr == ADDR_STATUS) begin
       check_irq(prdata[7:0]);
     end
-    apb_state = APB_IDLE;
-    apb_next++;
   endfunction
 
   function automatic void check_irq(input logic [7:0] status);
@@ -865,33 +757,16 @@ module tb;
   endfunction
 
   function automatic void apb_drive(input int next_cycle);
-    apb_op_t op;
-    bit start;
-    if (apb_state == APB_ACCESS) begin
-      penable <= 1'b1;
-      return;
-    end
-    start = 0;
-    if (apb_state == APB_IDLE && apb_next < apb_ops.size()) begin
-      op = apb_ops[apb_next];
-      start = op.at_end ? (out_done && next_cycle >= done_cycle + END_IDLE) :
-          (next_cycle >= op.cycle);
-    end
-    if (!start) begin
-      psel <= 1'b0;
-      penable <= 1'b0;
-      return;
-    end
-    psel <= 1'b1;
-    penable <= 1'b0;
-    pwrite <= op.write;
-    paddr <= op.addr;
-    pwdata <= op.write ? op.data : '0;
-    pstrb <= op.strb;
-    pprot <= '0;
-    apb_state = APB_SETUP;
-    apb_wait = 0;
-    apb_reset_seen = !rst_n;
+    apb_req_t req;
+    req = apb.drive(next_cycle, rst_n, out_done && next_cycle >= done_cycle + END_IDLE);
+    apb_report();
+    psel <= req.psel;
+    penable <= req.penable;
+    pwrite <= req.pwrite;
+    paddr <= req.paddr;
+    pwdata <= req.pwdata;
+    pstrb <= req.pstrb;
+    pprot <= req.pprot;
   endfunction
 
   // Once the first reset has ended, every control output and every flag of o_m_tuser must be
@@ -1041,8 +916,7 @@ module tb;
                     ));
       finished = 1;
     end
-    if (out_done && cycle >= done_cycle + END_IDLE && apb_next >= apb_ops.size()
-        && apb_state == APB_IDLE) begin
+    if (out_done && cycle >= done_cycle + END_IDLE && apb.idle()) begin
       finished = 1;
     end
     if (tb_pkg::errors >= tb_pkg::max_errors) begin
@@ -1080,7 +954,7 @@ module tb;
       setup_fail("cannot write out.txt or push.txt");
     end
     $display("tb: %s, %0d expected beats in %0d segments, %0d apb operations, overrun mode %0b",
-             name, exp_data.size(), seg_first.size() - 1, apb_ops.size(), overrun_mode);
+             name, exp_data.size(), seg_first.size() - 1, apb.ops.size(), overrun_mode);
 
     drive_stim();
     apb_drive(0);

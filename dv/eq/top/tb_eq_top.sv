@@ -1,6 +1,7 @@
 module tb;
   import bcr_pkg::*;
   import bcr_eq_pkg::*;
+  import tb_common_pkg::*;
 
   localparam int RESET_CYCLES = 4;
   localparam int CYCLES_MAX = 1_000_000;
@@ -91,24 +92,6 @@ module tb;
   assign job_valid = u_dut.job_valid;
   assign job_seq = u_dut.job.seq;
 
-  typedef struct {
-    int cycle;
-    bit write;
-    logic [11:0] addr;
-    logic [31:0] data;
-    logic [3:0] strb;
-    bit err;
-    bit rdata_any;
-    logic [31:0] rdata;
-    int line;
-  } apb_op_t;
-
-  typedef enum int {
-    APB_IDLE,
-    APB_SETUP,
-    APB_ACCESS
-  } apb_phase_e;
-
   string name;
   string build;
   int cycles;
@@ -121,38 +104,18 @@ module tb;
   bit stim_done = 0;
   string stim_words[$];
 
-  // expected beats
-  int out_fd;
-  int out_line = 0;
-  bit out_more = 0;
-  int out_cycle;
-  bit out_last;
-  logic [TUSER_IN_W-1:0] out_user;
-  logic [BEAT_W-1:0] out_data;
-  int out_count = 0;
-
-  // expected records
-  int rec_fd;
-  int rec_line = 0;
-  bit rec_more = 0;
-  int rec_cycle;
+  // expected beats, records, job starts and o_irq changes, each file one line ahead
+  cycle_file out_file;
+  cycle_file rec_file;
+  cycle_file job_file;
+  cycle_file irq_file;
+  tb_eq_pkg::beat_want_t out_want;
   logic [EQ_REC_W-1:0] rec_value;
-  int rec_count = 0;
-
-  // expected job starts
-  int job_fd;
-  int job_line = 0;
-  bit job_more = 0;
-  int job_cycle;
   int job_want;
-  int job_count = 0;
-
-  // expected o_irq changes
-  int irq_fd;
-  int irq_line = 0;
-  bit irq_more = 0;
-  int irq_cycle;
   bit irq_next;
+  int out_count = 0;
+  int rec_count = 0;
+  int job_count = 0;
   bit irq_level = 0;
   bit irq_wrong = 0;
   int irq_count = 0;
@@ -164,11 +127,8 @@ module tb;
   int status_write_cycle = 0;
   int irq_rule_count = 0;
 
-  // apb requester
-  apb_op_t apb_ops[$];
-  int apb_next = 0;
-  apb_phase_e apb_phase = APB_IDLE;
-  int apb_wait = 0;
+  // apb requester, table commands wait up to TBL_WAIT_MAX cycles
+  apb_requester apb = new("apb.txt");
   int apb_count = 0;
 
   // output beats and records written out with +dump
@@ -177,224 +137,76 @@ module tb;
 
   // file reading
   function automatic void setup_fail(input string msg);
-    $display("FAIL %s %s", name, msg);
-    $fatal(1, "testbench setup failed");
+    vector_fail(name, msg);
   endfunction
 
   function automatic int open_read(input string file);
-    int fd;
-    fd = $fopen({build, "/", file}, "r");
-    if (fd == 0) begin
-      setup_fail($sformatf("cannot open %s/%s", build, file));
-    end
-    return fd;
-  endfunction
-
-  function automatic bit is_space(input byte c);
-    return c == " " || c == "\t" || c == "\n" || c == 8'd13;
-  endfunction
-
-  // next line that is neither blank nor a comment, split into words
-  function automatic bit next_words(input int fd, inout int line_no, output string words[$]);
-    string line;
-    int start;
-    forever begin
-      line = "";
-      if ($fgets(line, fd) == 0) begin
-        return 0;
-      end
-      line_no++;
-      words.delete();
-      start = -1;
-      for (int i = 0; i <= line.len(); i++) begin
-        if (i == line.len() || is_space(line.getc(i))) begin
-          if (start >= 0) begin
-            words.push_back(line.substr(start, i - 1));
-          end
-          start = -1;
-        end else if (start < 0) begin
-          start = i;
-        end
-      end
-      if (words.size() > 0 && words[0].getc(0) != "#") begin
-        return 1;
-      end
-    end
-  endfunction
-
-  function automatic bit is_dec(input string word);
-    if (word.len() == 0 || word.len() > 9) return 0;
-    for (int i = 0; i < word.len(); i++) begin
-      if (word.getc(i) < "0" || word.getc(i) > "9") return 0;
-    end
-    return 1;
-  endfunction
-
-  function automatic bit is_bit(input string word);
-    return word == "0" || word == "1";
-  endfunction
-
-  // hex of at most width bits
-  function automatic bit is_hex(input string word, input int width);
-    int digits;
-    if (word.len() == 0) return 0;
-    digits = 0;
-    for (int i = 0; i < word.len(); i++) begin
-      byte c;
-      c = word.getc(i);
-      if (!((c >= "0" && c <= "9") || (c >= "a" && c <= "f") || (c >= "A" && c <= "F"))) begin
-        return 0;
-      end
-      if (digits > 0 || c != "0") digits++;
-    end
-    return digits <= (width + 3) / 4;
-  endfunction
-
-  function automatic logic [BEAT_W+3:0] hex_value(input string word);
-    logic [BEAT_W+3:0] value;
-    value = '0;
-    void'($sscanf(word, "%h", value));
-    return value;
+    return vector_open(name, build, file);
   endfunction
 
   function automatic void read_cycles();
-    int fd;
-    int line_no;
-    string words[$];
-    fd = open_read("cycles.txt");
-    line_no = 0;
-    if (!next_words(fd, line_no, words) || words.size() != 1 || !is_dec(words[0])) begin
-      setup_fail("cycles.txt cannot be read");
-    end
-    cycles = words[0].atoi();
-    if (cycles < 1 || cycles > CYCLES_MAX) begin
-      setup_fail($sformatf("cycles.txt: %0d cycles is out of range", cycles));
-    end
-    $fclose(fd);
+    cycles = read_number(name, build, "cycles.txt", 1, CYCLES_MAX);
   endfunction
 
   function automatic void read_apb();
-    int fd;
-    int line_no;
-    int prev;
-    string words[$];
-    apb_op_t op;
-    bit readable;
-    fd = open_read("apb.txt");
-    line_no = 0;
-    prev = -1;
-    while (next_words(fd, line_no, words)) begin
-      readable = (words.size() == 6 || words.size() == 7) && is_dec(words[0]) && is_bit(words[1]);
-      readable = readable && is_hex(words[2], 12) && is_hex(words[3], 32) && is_bit(words[4]);
-      readable = readable && (words[5] == "x" || is_hex(words[5], 32));
-      readable = readable && (words.size() == 6 || is_hex(words[6], 4));
-      if (!readable) begin
-        setup_fail($sformatf("apb.txt line %0d cannot be read", line_no));
+    tb_common_pkg::read_apb(name, build, "apb.txt", apb.ops);
+    foreach (apb.ops[index]) begin
+      if (apb.ops[index].cycle >= cycles) begin
+        setup_fail($sformatf("apb.txt line %0d: cycle %0d past the run", apb.ops[index].line,
+                             apb.ops[index].cycle));
       end
-      op.line = line_no;
-      op.cycle = words[0].atoi();
-      op.write = words[1] == "1";
-      op.addr = 12'(hex_value(words[2]));
-      op.data = 32'(hex_value(words[3]));
-      op.err = words[4] == "1";
-      op.rdata_any = words[5] == "x";
-      op.rdata = op.rdata_any ? '0 : 32'(hex_value(words[5]));
-      op.strb = (words.size() == 7) ? 4'(hex_value(words[6])) : (op.write ? 4'hf : 4'h0);
-      if (op.cycle <= prev) begin
-        setup_fail($sformatf("apb.txt line %0d: cycle %0d not after %0d", line_no, op.cycle, prev));
-      end
-      if (op.cycle >= cycles) begin
-        setup_fail($sformatf("apb.txt line %0d: cycle %0d past the run", line_no, op.cycle));
-      end
-      prev = op.cycle;
-      apb_ops.push_back(op);
     end
-    $fclose(fd);
+    apb.table_first = ADDR_TBL_CMD;
+    apb.table_last = ADDR_TBL_CMD;
+    apb.table_wait = TBL_WAIT_MAX;
+    apb.table_writes_only = 1;
+    apb.wait_max = APB_TAIL;
   endfunction
 
   // each expected file is read one line ahead of the run
   function automatic void next_out();
-    string words[$];
-    int prev;
-    logic [BEAT_W+3:0] data;
-    prev = out_more ? out_cycle : -1;
-    out_more = next_words(out_fd, out_line, words);
-    if (!out_more) return;
-    if (words.size() != 4 || !is_dec(words[0]) || !is_bit(words[1])
-        || !is_hex(words[2], TUSER_IN_W) || !is_hex(words[3], BEAT_W)) begin
-      setup_fail($sformatf("exp_out.txt line %0d cannot be read", out_line));
-    end
-    out_cycle = words[0].atoi();
-    out_last = words[1] == "1";
-    out_user = TUSER_IN_W'(hex_value(words[2]));
-    data = hex_value(words[3]);
-    out_data = data[BEAT_W-1:0];
-    if (out_cycle <= prev) begin
-      setup_fail($sformatf("exp_out.txt line %0d: cycle %0d not after %0d", out_line, out_cycle,
-                           prev));
+    out_file.next(4);
+    if (out_file.more && !tb_eq_pkg::read_out(out_file.words, out_want)) begin
+      out_file.fail();
     end
   endfunction
 
   function automatic void next_rec();
-    string words[$];
-    int prev;
-    prev = rec_more ? rec_cycle : -1;
-    rec_more = next_words(rec_fd, rec_line, words);
-    if (!rec_more) return;
-    if (words.size() != 2 || !is_dec(words[0]) || !is_hex(words[1], EQ_REC_W)) begin
-      setup_fail($sformatf("exp_rec.txt line %0d cannot be read", rec_line));
-    end
-    rec_cycle = words[0].atoi();
-    rec_value = EQ_REC_W'(hex_value(words[1]));
-    if (rec_cycle <= prev) begin
-      setup_fail($sformatf("exp_rec.txt line %0d: cycle %0d not after %0d", rec_line, rec_cycle,
-                           prev));
+    rec_file.next(2);
+    if (rec_file.more && !tb_eq_pkg::read_rec(rec_file.words, rec_value)) begin
+      rec_file.fail();
     end
   endfunction
 
   function automatic void next_job();
-    string words[$];
-    int prev;
-    prev = job_more ? job_cycle : -1;
-    job_more = next_words(job_fd, job_line, words);
-    if (!job_more) return;
-    if (words.size() != 2 || !is_dec(words[0]) || !is_dec(words[1])) begin
-      setup_fail($sformatf("exp_jobs.txt line %0d cannot be read", job_line));
+    job_file.next(2);
+    if (!job_file.more) return;
+    if (!is_dec(job_file.words[1])) begin
+      job_file.fail();
     end
-    job_cycle = words[0].atoi();
-    job_want = words[1].atoi();
-    if (job_cycle <= prev || job_want >= (1 << EQ_SEQ_W)) begin
-      setup_fail($sformatf("exp_jobs.txt line %0d out of order or out of range", job_line));
+    job_want = job_file.words[1].atoi();
+    if (job_want >= (1 << EQ_SEQ_W)) begin
+      setup_fail($sformatf("exp_jobs.txt line %0d: seq %0d out of range", job_file.line, job_want));
     end
   endfunction
 
   function automatic void next_irq();
-    string words[$];
-    int prev;
-    prev = irq_more ? irq_cycle : -1;
-    irq_more = next_words(irq_fd, irq_line, words);
-    if (!irq_more) return;
-    if (words.size() != 2 || !is_dec(words[0]) || !is_bit(words[1])) begin
-      setup_fail($sformatf("exp_irq.txt line %0d cannot be read", irq_line));
+    irq_file.next(2);
+    if (!irq_file.more) return;
+    if (!is_bit(irq_file.words[1])) begin
+      irq_file.fail();
     end
-    irq_cycle = words[0].atoi();
-    irq_next = words[1] == "1";
-    if (irq_cycle <= prev) begin
-      setup_fail($sformatf("exp_irq.txt line %0d: cycle %0d not after %0d", irq_line, irq_cycle,
-                           prev));
-    end
+    irq_next = irq_file.words[1] == "1";
   endfunction
 
   // stimulus of the coming cycle
   function automatic void drive_stim();
-    string words[$];
-    logic [BEAT_W+3:0] data;
-    bit readable;
+    tb_eq_pkg::stim_t stim;
     if (cycle < 0) begin
       rst_n <= 1'b0;
       return;
     end
-    if (!stim_done && (cycle >= cycles || !next_words(stim_fd, stim_line, words))) begin
+    if (!stim_done && (cycle >= cycles || !next_words(stim_fd, stim_line, stim_words))) begin
       stim_done = 1;
     end
     if (stim_done) begin
@@ -405,17 +217,14 @@ module tb;
       s_tdata <= '0;
       return;
     end
-    readable = words.size() == 5 && is_bit(words[0]) && is_bit(words[1]) && is_bit(words[2]);
-    readable = readable && is_hex(words[3], TUSER_IN_W) && is_hex(words[4], BEAT_W);
-    if (!readable) begin
+    if (!tb_eq_pkg::read_stim(stim_words, stim)) begin
       setup_fail($sformatf("stim.txt line %0d cannot be read", stim_line));
     end
-    data = hex_value(words[4]);
-    rst_n <= words[0] == "1";
-    s_tvalid <= words[1] == "1";
-    s_tlast <= words[2] == "1";
-    s_tuser <= TUSER_IN_W'(hex_value(words[3]));
-    s_tdata <= data[BEAT_W-1:0];
+    rst_n <= stim.rst_n;
+    s_tvalid <= stim.valid;
+    s_tlast <= stim.last;
+    s_tuser <= stim.user;
+    s_tdata <= stim.data;
   endfunction
 
   // output beats
@@ -432,22 +241,22 @@ module tb;
     tuser_in_t got;
     tuser_in_t want;
     int diffs;
-    where = $sformatf("cycle %0d exp_out.txt line %0d", cycle, out_line);
+    where = $sformatf("cycle %0d exp_out.txt line %0d", cycle, out_file.line);
     got = tuser_in_t'(m_tuser);
-    want = tuser_in_t'(out_user);
-    if (m_tlast !== out_last || m_tuser !== out_user) begin
+    want = tuser_in_t'(out_want.user);
+    if (m_tlast !== out_want.last || m_tuser !== out_want.user) begin
       tb_eq_pkg::error($sformatf(
                        "%s: tlast %b start %b src %0d lanes %0d, expected tlast %b start %b src %0d lanes %0d",
-                       where, m_tlast, got.start, got.src, got.lanes, out_last, want.start,
+                       where, m_tlast, got.start, got.src, got.lanes, out_want.last, want.start,
                        want.src, want.lanes));
     end
-    if (m_tdata !== out_data) begin
+    if (m_tdata !== out_want.data) begin
       diffs = 0;
       for (int i = 0; i < 2 * LANES; i++) begin
         logic [SYM_PAIR_W-1:0] got_sym;
         logic [SYM_PAIR_W-1:0] want_sym;
         got_sym  = m_tdata[i*SYM_PAIR_W+:SYM_PAIR_W];
-        want_sym = out_data[i*SYM_PAIR_W+:SYM_PAIR_W];
+        want_sym = out_want.data[i*SYM_PAIR_W+:SYM_PAIR_W];
         if (got_sym !== want_sym) begin
           if (diffs < SYMBOL_REPORTS) begin
             $display("  %s: %s lane %0d got %s expected %s", where, (i < LANES) ? "x" : "y",
@@ -463,13 +272,13 @@ module tb;
 
   function automatic void check_out();
     bit due;
-    due = out_more && out_cycle == cycle;
+    due = out_file.more && out_file.cycle == cycle;
     if (due) begin
       tb_eq_pkg::count();
       out_count++;
       if (m_tvalid !== 1'b1) begin
         tb_eq_pkg::error($sformatf("cycle %0d exp_out.txt line %0d: no output beat", cycle,
-                                   out_line));
+                                   out_file.line));
       end else begin
         compare_beat();
       end
@@ -489,12 +298,12 @@ module tb;
   endfunction
 
   function automatic void check_rec();
-    if (rec_more && rec_cycle == cycle) begin
+    if (rec_file.more && rec_file.cycle == cycle) begin
       tb_eq_pkg::count();
       rec_count++;
       if (rec_valid !== 1'b1 || rec !== rec_value) begin
         tb_eq_pkg::error($sformatf("cycle %0d exp_rec.txt line %0d: o_rec_valid %b record %s, expected %s",
-                                   cycle, rec_line, rec_valid, rec_text(rec), rec_text(rec_value)));
+                                   cycle, rec_file.line, rec_valid, rec_text(rec), rec_text(rec_value)));
       end
       next_rec();
     end else if (rec_valid !== 1'b0) begin
@@ -503,12 +312,12 @@ module tb;
   endfunction
 
   function automatic void check_job();
-    if (job_more && job_cycle == cycle) begin
+    if (job_file.more && job_file.cycle == cycle) begin
       tb_eq_pkg::count();
       job_count++;
       if (job_valid !== 1'b1 || job_seq !== EQ_SEQ_W'(job_want)) begin
         tb_eq_pkg::error($sformatf("cycle %0d exp_jobs.txt line %0d: job_valid %b seq %0d, expected a job of seq %0d",
-                                   cycle, job_line, job_valid, job_seq, job_want));
+                                   cycle, job_file.line, job_valid, job_seq, job_want));
       end
       next_job();
     end else if (job_valid !== 1'b0) begin
@@ -521,7 +330,7 @@ module tb;
       check_irq_rule();
       return;
     end
-    if (irq_more && irq_cycle == cycle) begin
+    if (irq_file.more && irq_file.cycle == cycle) begin
       tb_eq_pkg::count();
       irq_count++;
       irq_level = irq_next;
@@ -560,46 +369,23 @@ module tb;
   endfunction
 
   // apb requester
-  function automatic string op_text(input apb_op_t op);
-    string kind;
-    kind = op.write ? "write" : "read";
-    return $sformatf("apb.txt line %0d (%s 0x%03h)", op.line, kind, op.addr);
+  function automatic void apb_report();
+    while (apb.errors.size() > 0) begin
+      tb_eq_pkg::error(apb.errors.pop_front());
+    end
+    tb_eq_pkg::count(apb.checks);
+    apb.checks = 0;
   endfunction
 
   function automatic void apb_sample();
     apb_op_t op;
-    bit table_cmd;
-    if (apb_phase == APB_SETUP) begin
-      apb_phase = APB_ACCESS;
+    apb.sample(cycle, rst_n, pready, prdata, pslverr);
+    apb_report();
+    if (!apb.done) begin
       return;
     end
-    if (apb_phase != APB_ACCESS) begin
-      return;
-    end
-    op = apb_ops[apb_next];
-    table_cmd = op.write && op.addr == ADDR_TBL_CMD;
-    if (pready !== 1'b1) begin
-      apb_wait++;
-      if (apb_wait == (table_cmd ? TBL_WAIT_MAX : 0) + 1) begin
-        tb_eq_pkg::error($sformatf("cycle %0d: %s, o_pready low for %0d cycles", cycle,
-                                   op_text(op), apb_wait));
-      end
-      if (apb_wait > APB_TAIL) begin
-        apb_phase = APB_IDLE;
-        apb_next++;
-      end
-      return;
-    end
-    tb_eq_pkg::count();
+    op = apb.done_op;
     apb_count++;
-    if (pslverr !== op.err) begin
-      tb_eq_pkg::error($sformatf("cycle %0d: %s pslverr %b, expected %b", cycle, op_text(op),
-                                 pslverr, op.err));
-    end
-    if (!op.write && !op.rdata_any && prdata !== op.rdata) begin
-      tb_eq_pkg::error($sformatf("cycle %0d: %s read 0x%08h, expected 0x%08h", cycle,
-                                 op_text(op), prdata, op.rdata));
-    end
     irq_at_status(op);
     if (op.write && !op.err && pslverr === 1'b0) begin
       if (op.addr == ADDR_IRQ_EN) begin
@@ -609,39 +395,19 @@ module tb;
         status_write_cycle = cycle;
       end
     end
-    apb_phase = APB_IDLE;
-    apb_next++;
   endfunction
 
   function automatic void apb_drive();
-    apb_op_t op;
-    if (apb_phase == APB_ACCESS) begin
-      penable <= 1'b1;
-      return;
-    end
-    if (apb_next >= apb_ops.size() || apb_ops[apb_next].cycle > cycle) begin
-      psel <= 1'b0;
-      penable <= 1'b0;
-      pwrite <= 1'b0;
-      paddr <= '0;
-      pwdata <= '0;
-      pstrb <= '0;
-      return;
-    end
-    op = apb_ops[apb_next];
-    if (op.cycle < cycle) begin
-      tb_eq_pkg::error($sformatf("cycle %0d: %s could not start in its cycle %0d", cycle,
-                                 op_text(op), op.cycle));
-    end
-    psel <= 1'b1;
-    penable <= 1'b0;
-    pwrite <= op.write;
-    paddr <= op.addr;
-    pwdata <= op.write ? op.data : '0;
-    pstrb <= op.strb;
-    pprot <= '0;
-    apb_phase = APB_SETUP;
-    apb_wait = 0;
+    apb_req_t req;
+    req = apb.drive(cycle, rst_n, 1'b0);
+    apb_report();
+    psel <= req.psel;
+    penable <= req.penable;
+    pwrite <= req.pwrite;
+    paddr <= req.paddr;
+    pwdata <= req.pwdata;
+    pstrb <= req.pstrb;
+    pprot <= req.pprot;
   endfunction
 
   function automatic void dump_outputs();
@@ -669,25 +435,25 @@ module tb;
   endfunction
 
   function automatic void leftovers();
-    if (out_more) begin
-      tb_eq_pkg::error($sformatf("exp_out.txt line %0d (cycle %0d) never reached", out_line,
-                                 out_cycle));
+    if (out_file.more) begin
+      tb_eq_pkg::error($sformatf("exp_out.txt line %0d (cycle %0d) never reached", out_file.line,
+                                 out_file.cycle));
     end
-    if (rec_more) begin
-      tb_eq_pkg::error($sformatf("exp_rec.txt line %0d (cycle %0d) never reached", rec_line,
-                                 rec_cycle));
+    if (rec_file.more) begin
+      tb_eq_pkg::error($sformatf("exp_rec.txt line %0d (cycle %0d) never reached", rec_file.line,
+                                 rec_file.cycle));
     end
-    if (job_more) begin
-      tb_eq_pkg::error($sformatf("exp_jobs.txt line %0d (cycle %0d) never reached", job_line,
-                                 job_cycle));
+    if (job_file.more) begin
+      tb_eq_pkg::error($sformatf("exp_jobs.txt line %0d (cycle %0d) never reached", job_file.line,
+                                 job_file.cycle));
     end
-    if (irq_more) begin
-      tb_eq_pkg::error($sformatf("exp_irq.txt line %0d (cycle %0d) never reached", irq_line,
-                                 irq_cycle));
+    if (irq_file.more) begin
+      tb_eq_pkg::error($sformatf("exp_irq.txt line %0d (cycle %0d) never reached", irq_file.line,
+                                 irq_file.cycle));
     end
-    if (apb_next < apb_ops.size()) begin
-      tb_eq_pkg::error($sformatf("%0d apb accesses left, the first %s", apb_ops.size() - apb_next,
-                                 op_text(apb_ops[apb_next])));
+    if (apb.left() > 0) begin
+      tb_eq_pkg::error($sformatf("%0d apb accesses left, the first %s", apb.left(),
+                                 apb.text(apb.ops[apb.next])));
     end
     if (!stim_done && next_words(stim_fd, stim_line, stim_words)) begin
       tb_eq_pkg::error($sformatf("stim.txt line %0d past the run of %0d cycles", stim_line,
@@ -728,22 +494,22 @@ module tb;
     read_cycles();
     read_apb();
     stim_fd = open_read("stim.txt");
-    out_fd = open_read("exp_out.txt");
-    rec_fd = open_read("exp_rec.txt");
-    job_fd = open_read("exp_jobs.txt");
-    irq_fd = open_read("exp_irq.txt");
+    out_file = new(name, build, "exp_out.txt");
+    rec_file = new(name, build, "exp_rec.txt");
+    job_file = new(name, build, "exp_jobs.txt");
+    irq_file = new(name, build, "exp_irq.txt");
     next_out();
     next_rec();
     next_job();
     next_irq();
-    if (!irq_exact && irq_more) begin
+    if (!irq_exact && irq_file.more) begin
       setup_fail("exp_irq.txt lists o_irq changes, which only +irq_exact compares");
     end
     $display("tb: %s, %0d cycles, %0d apb accesses, LANES %0d NTAPS %0d T_MAX %0d M_MAX %0d",
-             name, cycles, apb_ops.size(), LANES, NTAPS, T_MAX, EQ_M_MAX);
+             name, cycles, apb.ops.size(), LANES, NTAPS, T_MAX, EQ_M_MAX);
 
     drive_stim();
-    while (!stopped && (cycle < cycles || apb_phase != APB_IDLE)) begin
+    while (!stopped && (cycle < cycles || apb.phase != APB_IDLE)) begin
       @(posedge clk);
       edge_work();
       if (cycle >= cycles + APB_TAIL) begin
