@@ -273,12 +273,22 @@ module bcr_tr_timing_engine
     lo_1_r <= hist_r[rd_lo_r];
   end
 
-  // window sums
+  // Window sums, each a carry-select difference: the upper half is formed for both
+  // borrows while the lower half settles, which keeps the stage to one half's carry.
+  localparam int LOW_W = SUM_W / 2;
+  localparam int UP_W = SUM_W - LOW_W;
+
   sums_t win_2_r;
 
   always_ff @(posedge i_clk) begin
+    logic [ LOW_W:0] low_half;
+    logic [UP_W-1:0] up_borrow;
+    logic [UP_W-1:0] up_clear;
     for (int field = 0; field < FIELDS; field++) begin
-      win_2_r[field] <= hi_1_r[field] - lo_1_r[field];
+      low_half  = {1'b0, hi_1_r[field][LOW_W-1:0]} - {1'b0, lo_1_r[field][LOW_W-1:0]};
+      up_clear  = hi_1_r[field][SUM_W-1:LOW_W] - lo_1_r[field][SUM_W-1:LOW_W];
+      up_borrow = hi_1_r[field][SUM_W-1:LOW_W] + ~lo_1_r[field][SUM_W-1:LOW_W];
+      win_2_r[field] <= {low_half[LOW_W] ? up_borrow : up_clear, low_half[LOW_W-1:0]};
     end
   end
 
