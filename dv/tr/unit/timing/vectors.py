@@ -172,8 +172,11 @@ def beat_phase(window):
     return strong, weak, pt, p1, p2
 
 
-def nearer(p1, p2, ref):
-    return p1 if abs(wrap16(p1 - ref)) <= abs(wrap16(p2 - ref)) else p2
+def nearer(p1, p2, ref, stats):
+    if abs(wrap16(p1 - ref)) <= abs(wrap16(p2 - ref)):
+        return p1
+    stats["det_p2"] += 1
+    return p2
 
 
 def burst_model(p, tone, dec, stats):
@@ -199,21 +202,23 @@ def burst_model(p, tone, dec, stats):
             hi = min(b + half, first + jcount - 1)
             window = [sum(tone[k][f] for k in range(lo, hi + 1)) for f in range(10)]
             strong, weak, pt, p1, p2 = beat_phase(window)
-            stats["strong" if strong and not weak else "weak" if weak else "det"] += 1
+            case = "strong" if strong and not weak else "weak" if weak else "det"
+            stats[case] += 1
             if b == first:
+                stats["first_" + case] += 1
                 if weak:
                     phi = pref
                 elif strong:
                     phi = pt
                 else:
-                    phi = nearer(p1, p2, pref)
+                    phi = nearer(p1, p2, pref, stats)
                 phi_b = phi
             else:
                 prev = phis[-1]
                 if weak:
                     phi = prev
                 else:
-                    pick = pt if strong else nearer(p1, p2, prev)
+                    pick = pt if strong else nearer(p1, p2, prev, stats)
                     phi = prev + wrap16(pick - prev)
                     if phi < phi_b - (1 << 16):
                         phi = phi_b - (1 << 16)
@@ -525,15 +530,17 @@ def main():
     parser.add_argument("--cut", action="store_true",
                         help="reset in the middle of a burst of every segment but the last")
     parser.add_argument("--need", default="",
-                        help="comma-separated cases that must occur: strong, det, weak, "
-                             "limit_low, limit_high")
+                        help="comma-separated cases that must occur: strong, det, weak, their "
+                             "first-beat forms first_strong, first_det, first_weak, det_p2, limit_low, "
+                             "limit_high")
     args = parser.parse_args()
 
     p = Params(args.lanes, args.d, args.w_max)
     LANES_NOW[0] = args.lanes
     rng = np.random.default_rng(args.seed)
     mode = MODES[args.mode]
-    stats = {"strong": 0, "det": 0, "weak": 0, "limit_low": 0, "limit_high": 0}
+    stats = {"strong": 0, "det": 0, "weak": 0, "first_strong": 0, "first_det": 0, "first_weak": 0,
+             "det_p2": 0, "limit_low": 0, "limit_high": 0}
     segments = []
     for index in range(args.segments):
         cut_burst = None
