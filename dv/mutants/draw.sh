@@ -25,7 +25,13 @@ bcr_eq_gj eq/unit/gj/random_1 bcr_eq_gj bcr_eq_gj_row bcr_eq_gj_recip
 bcr_eq_taps eq/unit/taps/random_1 bcr_eq_taps
 bcr_eq_solve eq/unit/solve/mixed_1 bcr_eq_solve bcr_eq_sched bcr_eq_table
 bcr_eq_fir eq/unit/fir/random bcr_eq_fir bcr_eq_fir_lane
-bcr_eq_regs eq/unit/regs/all bcr_eq_regs"
+bcr_eq_regs eq/unit/regs/all bcr_eq_regs
+bcr_tr_ingress tr/unit/ingress/l16/random_1 bcr_tr_ingress
+bcr_tr_detect tr/unit/detect/l16/random_1 bcr_tr_detect bcr_tr_detect_corr bcr_tr_detect_decide bcr_tr_detect_energy bcr_tr_detect_max bcr_tr_detect_square bcr_tr_detect_sum
+bcr_tr_timing tr/unit/timing/l16/cases_1 bcr_tr_timing bcr_tr_timing_csa bcr_tr_timing_engine bcr_tr_timing_gain bcr_tr_timing_queue bcr_tr_timing_tone
+bcr_tr_interp tr/unit/interp/l16/spec_1 bcr_tr_interp bcr_tr_interp_coef bcr_tr_interp_lane
+bcr_tr_egress tr/unit/egress/l16/random_1 bcr_tr_egress
+bcr_tr_regs tr/unit/regs/l16/rand_init bcr_tr_regs"
 
 words='state|count|cnt|ptr|addr|index|idx|seq|level|credit|pending|occupancy|slot|sel|valid|ready'
 words+='|en|we|owed|open|busy|full|empty|ev|lanes|wr|rd'
