@@ -3,8 +3,10 @@
 
 Every net between the rest of the unit and a sub-module becomes a port of the
 rest, named after the first sub-module pin that it reaches. The rest is
-written for layout, and a wrapper that joins the rest and the sub-modules
-again under the unit's name is written for the equivalence check.
+written for layout. With --join, the routed rest gets its sub-modules back in
+one module under the unit's name, its cut ports turned into wires, so that
+every instance keeps the name that it has in the RTL for the equivalence
+check.
 """
 
 import argparse
@@ -143,15 +145,62 @@ def write_connection(bits):
     return "{ " + ", ".join(bits) + " }"
 
 
+def join(args):
+    """Put the sub-modules back into the routed rest, whose cut ports become wires."""
+    labels = {}
+    for line in (args.cut / "ports.txt").read_text().splitlines():
+        direction, label, net = line.split()
+        labels[label] = direction
+    text = args.netlist.read_text()
+    match = re.search(rf"^module\s+{re.escape(args.top)}\s*\((.*?)\);", text, re.MULTILINE | re.DOTALL)
+    if match is None:
+        raise CutError(f"{args.netlist} has no module {args.top}")
+    ports = [port.strip() for port in match.group(1).split(",")]
+    missing = set(labels) - set(ports)
+    if missing:
+        raise CutError(f"{args.netlist} lacks {len(missing)} cut ports, such as {sorted(missing)[0]}")
+    kept = [port for port in ports if port not in labels]
+    body = text[match.end():]
+    end = body.find("\nendmodule")
+    if end < 0:
+        raise CutError(f"{args.netlist}: module {args.top} has no end")
+    declared = re.compile(r"^(\s*)(input|output)(\s+)(\S+)\s*;\s*$")
+    lines = []
+    turned = 0
+    for line in body[:end].split("\n"):
+        found = declared.match(line)
+        if found and found.group(4) in labels:
+            line = f"{found.group(1)}wire {found.group(4)};"
+            turned += 1
+        lines.append(line)
+    if turned != len(labels):
+        raise CutError(f"{args.netlist}: {turned} of {len(labels)} cut ports declared as plain ports")
+    joined = [f"module {args.top}({', '.join(kept)});"] + lines
+    joined.append((args.cut / "instances.v").read_text().rstrip("\n"))
+    joined.append("endmodule")
+    args.out.write_text(text[:match.start()] + "\n".join(joined) + body[end + len("\nendmodule"):])
+    print(f"join: {len(labels)} cut ports of {args.top} joined to its sub-modules")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--join", action="store_true",
+                        help="join a routed rest (--netlist) and the sub-modules of --cut into --out")
+    parser.add_argument("--cut", type=pathlib.Path, help="the folder of the cut, with --join")
     parser.add_argument("--top", required=True)
     parser.add_argument("--netlist", type=pathlib.Path, required=True)
-    parser.add_argument("--boxes", type=pathlib.Path, required=True, help="ports of the black boxes")
-    parser.add_argument("--modules", nargs="+", required=True, help="the sub-modules to take out")
-    parser.add_argument("--buffer", required=True, help="cell and pins, as CELL A Y, for a port fed by a box")
+    parser.add_argument("--boxes", type=pathlib.Path, help="ports of the black boxes")
+    parser.add_argument("--modules", nargs="+", help="the sub-modules to take out")
+    parser.add_argument("--buffer", help="cell and pins, as CELL A Y, for a port fed by a box")
     parser.add_argument("--out", type=pathlib.Path, required=True)
     args = parser.parse_args()
+    if args.join:
+        if args.cut is None:
+            raise CutError("--join needs --cut")
+        return join(args)
+    if args.boxes is None or not args.modules or args.buffer is None:
+        raise CutError("a cut needs --boxes, --modules and --buffer")
 
     buffer_cell, buffer_in, buffer_out = args.buffer.split()
     text = args.netlist.read_text()
@@ -255,29 +304,21 @@ def main():
     args.out.mkdir(parents=True, exist_ok=True)
     (args.out / f"{args.top}.v").write_text("\n".join(out_lines) + "\n")
 
-    # wrapper under the unit's name, with the laid-out rest as <unit>_rest
-    wrapper = [header.replace(f"module {args.top}", f"module {args.top}", 1)]
-    for tokens in kept:
-        if tokens[0] in ("input", "output", "inout"):
-            wrapper.append("  " + " ".join(tokens) + ";")
-    box_wires = set()
+    # the sub-modules as the joined netlist takes them back, with nets between
+    # two of them named apart from the nets of the rest
+    box_wires = {}
     for module, name, parameters, connections in boxes:
         for bits in connections.values():
             for bit in bits:
                 if "'" not in bit and not port_net(bit) and bit not in renamed:
-                    box_wires.add(bit)
-    for label in new_labels:
-        wrapper.append(f"  wire {label};")
-    for wire in sorted(box_wires):
-        wrapper.append(f"  wire {wire};")
-    rest_connections = [f".{port}({port})" for port in ports] + [f".{label}({label})" for label in new_labels]
-    wrapper.append(f"  {args.top}_rest rest ( {', '.join(rest_connections)} );")
+                    box_wires[bit] = f"box_net_{plain(bit)}"
+    joined = [f"  wire {wire};" for wire in sorted(box_wires.values())]
     for module, name, parameters, connections in boxes:
-        pins = ", ".join(f".{pin}({write_connection([renamed.get(bit, bit) for bit in bits])})"
-                         for pin, bits in connections.items() if bits)
-        wrapper.append(f"  {module} {parameters} {name} ( {pins} );")
-    wrapper.append("endmodule")
-    (args.out / "wrapper.v").write_text("\n".join(wrapper) + "\n")
+        pins = ", ".join(
+            f".{pin}({write_connection([renamed.get(bit, box_wires.get(bit, bit)) for bit in bits])})"
+            for pin, bits in connections.items() if bits)
+        joined.append(f"  {module} {parameters} {name} ( {pins} );")
+    (args.out / "instances.v").write_text("\n".join(joined) + "\n")
 
     with open(args.out / "ports.txt", "w") as listing:
         for bit, label in sorted(new_port.items(), key=lambda item: item[1]):
