@@ -98,16 +98,16 @@ pnr-layout:
 # is copied one folder below it.
 PNR_EQUIV_LIBS = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
 PNR_DONT_CARE_KINDS = x undriven full_case parallel_case
-comma := ,
 
 pnr-equiv:
 	rm -rf $(PNR_EQUIV)
 	mkdir -p $(PNR_EQUIV)/in/libs
 	cp $(PNR_SYNTH)/ref.v $(PNR_SYNTH)/ref.v.boxes $(PNR_EQUIV)/in/
+ifeq ($(PNR_BOXES),)
 	cp $(PNR_RESULTS)/6_final.v $(PNR_EQUIV)/in/net.v
-ifneq ($(PNR_BOXES),)
-	sed -i -e '0,/^module $(UNIT)\b/s//module $(UNIT)_rest/' $(PNR_EQUIV)/in/net.v
-	cp $(PNR_CUT)/wrapper.v $(PNR_EQUIV)/in/
+else
+	python3 pnr/cut_boxes.py --join --cut $(PNR_CUT) --top $(UNIT) \
+		--netlist $(PNR_RESULTS)/6_final.v --out $(PNR_EQUIV)/in/net.v
 endif
 	cp -r $(PNR_SYNTH)/stages $(PNR_EQUIV)/in/stages
 	cp $(PNR_EQUIV_LIBS) $(PNR_EQUIV)/in/libs/
@@ -119,7 +119,7 @@ endif
 	{ \
 		echo "input_paths:"; \
 		echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-		echo "  - ['in/net.v', $(if $(PNR_BOXES),'in/wrapper.v'$(comma) )'in/ref.v.boxes']"; \
+		echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
 		echo "verilog_design1_top: '$(UNIT)'"; \
 		echo "verilog_design2_top: '$(UNIT)'"; \
 		echo "liberty_files: [$$libs]"; \
