@@ -216,9 +216,11 @@ captured pattern: each term of C is a sum or difference of Re Z and Im Z
 with factors 0, 1 or 2. The metrics P of a beat's candidates, with the last
 of the previous beat and the first of the next, feed a running peak that is
 reset at the window's first candidate. The threshold product and the fine
-position's restoring division run once, after the window's last candidate.
-The settings of a window are captured with ``i_win_start`` and held with the
-window until its decision leaves.
+position's division run once, after the window's last candidate. The
+quotient has five bits, so the division compares 32 ``|num|`` with all
+sixteen multiples of ``den`` in one cycle. The settings of a window are
+captured with ``i_win_start`` and held with the window until its decision
+leaves.
 
 bcr_tr_timing
 -------------
