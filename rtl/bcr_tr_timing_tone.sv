@@ -13,7 +13,7 @@ module bcr_tr_timing_tone
 );
 
   localparam int SPB = TR_SPB;
-  localparam int BLOCK = (SPB < 16) ? SPB : 16;
+  localparam int BLOCK = (SPB < 8) ? SPB : 8;
   localparam int BLOCKS = SPB / BLOCK;
   localparam int KINDS = 8;
   localparam int SUMS = 2 * KINDS;
@@ -264,7 +264,10 @@ module bcr_tr_timing_tone
     last_2_r  <= pair_terms(last_x_1_r, next_x_1_r, last_y_1_r, next_y_1_r);
   end
 
-  // fields, each twice its value before the last shift
+  // Fields, each twice its value before the last shift. The products come from squared
+  // magnitudes of sums, 2 Re(x y*) = |x + y|^2 - |x|^2 - |y|^2 and 2 Im(x y*) =
+  // |x + jy|^2 - |x|^2 - |y|^2, and the alternating sum of |x(n)|^2 + |x(n+1)|^2 over a
+  // beat leaves only its first sample and the next beat's first.
   field_t alt_x;
   field_t alt_y;
   field_t alt_xy;
