@@ -1,0 +1,765 @@
+module bcr_tr_detect
+  import bcr_pkg::*;
+  import bcr_tr_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // beat stream from the ingress
+    input logic                         i_beat_valid,
+    input tr_beat_t                     i_beat,
+    input logic     [TR_BEAT_IDX_W-1:0] i_beat_idx,
+
+    // window start and settings
+    input logic                     i_win_start,
+    input tr_win_t                  i_win,
+    input logic    [  TR_PAT_W-1:0] i_pattern,
+    input logic    [  TR_THR_W-1:0] i_thr,
+    input logic    [    TR_H_W-1:0] i_half,
+    input logic    [TR_LEVEL_W-1:0] i_level,
+
+    // decision
+    output logic       o_dec_valid,
+    output tr_dec_t    o_dec,
+    output tr_events_t o_events
+);
+
+  localparam int SPB = TR_SPB;
+  localparam int LOOK = TR_LOOKAHEAD;
+  localparam int REACH = TR_SPB + 2 * TR_D - 2;
+  localparam int TERMS = TR_D - 1;
+  localparam int POS_W = TR_SPB_SHIFT;
+  localparam int RAW_W = 2 * SYM_W + 2;
+  localparam int WINDOWS = 4;
+  localparam int WINDOW_W = $clog2(WINDOWS);
+  localparam int RADIX = 8;
+  localparam int GROUPS1 = SPB / RADIX;
+  localparam int GROUPS2 = ceil_div(GROUPS1, RADIX);
+  localparam int E_STAGES = 4;
+  localparam int PIPE = 11;
+
+  typedef logic signed [RAW_W-1:0] raw_t;
+  typedef logic [TR_MET_W-1:0] met_t;
+
+  // a candidate inside the peak search, P being its key
+  typedef struct packed {
+    logic              pend;
+    logic [POS_W-1:0]  pos;
+    logic [TR_E_W-1:0] energy;
+    met_t              p_next;
+    met_t              p_prev;
+  } cand_t;
+
+  localparam int CAND_W = $bits(cand_t);
+
+  // a candidate with its sample index, after the beat's search
+  typedef struct packed {
+    logic [2*TR_E_W-1:0]    energy2;
+    logic [TR_SAMPLE_W-1:0] peak;
+    logic                   pend;
+    logic [TR_E_W-1:0]      energy;
+    met_t                   p_next;
+    met_t                   p_prev;
+  } peak_t;
+
+  localparam int PEAK_W = $bits(peak_t);
+
+  // settings and grant held with a window
+  typedef struct packed {
+    tr_win_t               win;
+    logic [TR_THR_W-1:0]   thr;
+    logic [TR_H_W-1:0]     half;
+    logic [TR_LEVEL_W-1:0] level;
+  } settings_t;
+
+  // stage 0: Z and e of the newest samples
+  cplx_t prev_x_r[2];
+  cplx_t prev_y_r[2];
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < 2; s++) begin
+      prev_x_r[s] <= i_beat.x[SPB-2+s];
+      prev_y_r[s] <= i_beat.y[SPB-2+s];
+    end
+  end
+
+  function automatic tr_z_t round_z(input raw_t value);
+    raw_t rounded;
+    rounded = (value + raw_t'(1 << (TR_Z_SHIFT - 1))) >>> TR_Z_SHIFT;
+    if (rounded > raw_t'((1 << (TR_Z_W - 1)) - 1)) begin
+      return tr_z_t'((1 << (TR_Z_W - 1)) - 1);
+    end
+    if (rounded < -raw_t'(1 << (TR_Z_W - 1))) begin
+      return tr_z_t'(-(1 << (TR_Z_W - 1)));
+    end
+    return tr_z_t'(rounded);
+  endfunction
+
+  function automatic raw_t dot(input sym_t a_i, input sym_t a_q, input sym_t b_i, input sym_t b_q);
+    return raw_t'(a_i) * raw_t'(b_i) + raw_t'(a_q) * raw_t'(b_q);
+  endfunction
+
+  function automatic raw_t wedge(input sym_t a_i, input sym_t a_q, input sym_t b_i,
+                                 input sym_t b_q);
+    return raw_t'(a_i) * raw_t'(b_q) - raw_t'(a_q) * raw_t'(b_i);
+  endfunction
+
+  tr_zc_t z_new[SPB];
+  logic [TR_ES_W-1:0] e_new[SPB];
+
+  always_comb begin
+    cplx_t x_old;
+    cplx_t y_old;
+    raw_t  power;
+    for (int s = 0; s < SPB; s++) begin
+      x_old = (s >= 2) ? i_beat.x[s-2] : prev_x_r[s];
+      y_old = (s >= 2) ? i_beat.y[s-2] : prev_y_r[s];
+      z_new[s].i = round_z(
+        dot(
+          x_old.i, x_old.q, i_beat.x[s].i, i_beat.x[s].q
+        ) + dot(
+          y_old.i, y_old.q, i_beat.y[s].i, i_beat.y[s].q)
+      );
+      z_new[s].q = round_z(
+        wedge(
+          x_old.i, x_old.q, i_beat.x[s].i, i_beat.x[s].q
+        ) + wedge(
+          y_old.i, y_old.q, i_beat.y[s].i, i_beat.y[s].q)
+      );
+      power = dot(i_beat.x[s].i, i_beat.x[s].q, i_beat.x[s].i, i_beat.x[s].q) +
+          dot(i_beat.y[s].i, i_beat.y[s].q, i_beat.y[s].i, i_beat.y[s].q);
+      e_new[s] = TR_ES_W'((power + raw_t'(1 << (TR_Z_SHIFT - 1))) >>> TR_Z_SHIFT);
+    end
+  end
+
+  // stage 1: samples of the last LOOK + 1 beats, the oldest first
+  tr_zc_t z_r[LOOK+1][SPB];
+  logic [TR_ES_W-1:0] e_r[LOOK+1][SPB];
+
+  always_ff @(posedge i_clk) begin
+    z_r[0] <= z_new;
+    e_r[0] <= e_new;
+    for (int beat = 1; beat <= LOOK; beat++) begin
+      z_r[beat] <= z_r[beat-1];
+      e_r[beat] <= e_r[beat-1];
+    end
+  end
+
+  tr_zc_t z_reach[2:REACH-1];
+  logic [TR_ES_W-1:0] e_reach[REACH];
+
+  always_comb begin
+    for (int m = 0; m < REACH; m++) begin
+      e_reach[m] = e_r[LOOK-m/SPB][m%SPB];
+    end
+    for (int m = 2; m < REACH; m++) begin
+      z_reach[m] = z_r[LOOK-m/SPB][m%SPB];
+    end
+  end
+
+  // beat control along the stages
+  logic [7:1] valid_r;
+  logic [TR_BEAT_IDX_W-1:0] cand_beat_r[1:7];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[6:1], i_beat_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cand_beat_r[1] <= i_beat_idx - TR_BEAT_IDX_W'(LOOK);
+    for (int stage = 2; stage <= 7; stage++) begin
+      cand_beat_r[stage] <= cand_beat_r[stage-1];
+    end
+  end
+
+  // beats whose candidates read only samples from after the reset, for the assertions
+  logic [$clog2(LOOK+2):0] filled_r;
+  logic [3:1] defined_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      filled_r  <= '0;
+      defined_r <= '0;
+    end else begin
+      if (i_beat_valid && filled_r <= ($clog2(LOOK + 2) + 1)'(LOOK)) begin
+        filled_r <= filled_r + 1'b1;
+      end
+      defined_r <= {defined_r[2:1], i_beat_valid && filled_r > ($clog2(LOOK + 2) + 1)'(LOOK)};
+    end
+  end
+
+  // pattern weights, decoded once per symbol when a window starts
+  function automatic int sign_of(input logic bit_value);
+    return bit_value ? -1 : 1;
+  endfunction
+
+  // v_k from conj(d_(k-1)) d_k of both polarizations
+  function automatic void weight(input logic [3:0] last, input logic [3:0] now, output int re,
+                                 output int im);
+    int last_i;
+    int last_q;
+    int now_i;
+    int now_q;
+    re = 0;
+    im = 0;
+    for (int pol = 0; pol < 2; pol++) begin
+      last_i = sign_of(last[2*pol]);
+      last_q = sign_of(last[2*pol+1]);
+      now_i  = sign_of(now[2*pol]);
+      now_q  = sign_of(now[2*pol+1]);
+      re += last_i * now_i + last_q * now_q;
+      im += last_i * now_q - last_q * now_i;
+    end
+    re = re / 2;
+    im = im / 2;
+  endfunction
+
+  // conj(v) Z has Re = vr Re Z + vi Im Z and Im = vr Im Z - vi Re Z, each a kept form of Z
+  // (0 for 2 Re Z, 1 for 2 Im Z, 2 for Re Z + Im Z, 3 for Re Z - Im Z) and a sign
+  typedef struct packed {
+    logic       keep;
+    logic [1:0] form;
+    logic       neg;
+  } part_t;
+
+  function automatic void terms_of(input int vr, input int vi, output part_t re, output part_t im);
+    re = '0;
+    im = '0;
+    if (vr != 0 && vi == 0) begin
+      re = '{keep: 1'b1, form: 2'd0, neg: vr < 0};
+      im = '{keep: 1'b1, form: 2'd1, neg: vr < 0};
+    end else if (vr == 0 && vi != 0) begin
+      re = '{keep: 1'b1, form: 2'd1, neg: vi < 0};
+      im = '{keep: 1'b1, form: 2'd0, neg: vi > 0};
+    end else if (vr != 0 && vr == vi) begin
+      re = '{keep: 1'b1, form: 2'd2, neg: vr < 0};
+      im = '{keep: 1'b1, form: 2'd3, neg: vr > 0};
+    end else if (vr != 0) begin
+      re = '{keep: 1'b1, form: 2'd3, neg: vr < 0};
+      im = '{keep: 1'b1, form: 2'd2, neg: vr < 0};
+    end
+  endfunction
+
+  part_t re_part[TERMS];
+  part_t im_part[TERMS];
+  logic [TR_C_W-1:0] re_ones;
+  logic [TR_C_W-1:0] im_ones;
+  logic re_keep_r[TERMS];
+  logic [1:0] re_form_r[TERMS];
+  logic re_neg_r[TERMS];
+  logic im_keep_r[TERMS];
+  logic [1:0] im_form_r[TERMS];
+  logic im_neg_r[TERMS];
+  logic [TR_C_W-1:0] re_ones_r;
+  logic [TR_C_W-1:0] im_ones_r;
+
+  always_comb begin
+    int vr;
+    int vi;
+    re_ones = '0;
+    im_ones = '0;
+    for (int k = 1; k <= TERMS; k++) begin
+      weight(i_pattern[4*(k-1)+:4], i_pattern[4*k+:4], vr, vi);
+      terms_of(vr, vi, re_part[k-1], im_part[k-1]);
+      re_ones += TR_C_W'(re_part[k-1].neg);
+      im_ones += TR_C_W'(im_part[k-1].neg);
+    end
+  end
+
+  // The previous window's last candidates leave the trees before the next window's first beat
+  // is at the input, so one set of weights serves both. Reset clears them, so that every metric
+  // is defined.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k < TERMS; k++) begin
+        re_keep_r[k] <= 1'b0;
+        re_neg_r[k]  <= 1'b0;
+        im_keep_r[k] <= 1'b0;
+        im_neg_r[k]  <= 1'b0;
+      end
+      re_ones_r <= '0;
+      im_ones_r <= '0;
+    end else if (i_win_start) begin
+      for (int k = 0; k < TERMS; k++) begin
+        re_keep_r[k] <= re_part[k].keep;
+        re_neg_r[k]  <= re_part[k].neg;
+        im_keep_r[k] <= im_part[k].keep;
+        im_neg_r[k]  <= im_part[k].neg;
+      end
+      re_ones_r <= re_ones;
+      im_ones_r <= im_ones;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_win_start) begin
+      for (int k = 0; k < TERMS; k++) begin
+        re_form_r[k] <= re_part[k].form;
+        im_form_r[k] <= im_part[k].form;
+      end
+    end
+  end
+
+  // stages 2 and 3 correlation, stages 2 to 5 energy
+  logic signed [TR_C_W-1:0] c_re_s3[SPB];
+  logic signed [TR_C_W-1:0] c_im_s3[SPB];
+  logic [TR_E_W-1:0] energy_s5[SPB];
+
+  bcr_tr_detect_corr u_corr (
+      .i_clk    (i_clk),
+      .i_z      (z_reach),
+      .i_re_keep(re_keep_r),
+      .i_re_form(re_form_r),
+      .i_re_neg (re_neg_r),
+      .i_im_keep(im_keep_r),
+      .i_im_form(im_form_r),
+      .i_im_neg (im_neg_r),
+      .i_re_ones(re_ones_r),
+      .i_im_ones(im_ones_r),
+      .o_re     (c_re_s3),
+      .o_im     (c_im_s3)
+  );
+
+  bcr_tr_detect_energy #(
+      .STAGES(E_STAGES)
+  ) u_energy (
+      .i_clk   (i_clk),
+      .i_e     (e_reach),
+      .o_energy(energy_s5)
+  );
+
+  // stages 4 and 5: metric
+  met_t p_s5[SPB];
+
+  for (genvar cand = 0; cand < SPB; cand++) begin : g_square
+    bcr_tr_detect_square u_square (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(defined_r[3]),
+        .i_re   (c_re_s3[cand]),
+        .i_im   (c_im_s3[cand]),
+        .o_p    (p_s5[cand])
+    );
+  end
+
+  // window queue, written at the window start and read by the search from stage 4 on
+  settings_t settings_r[WINDOWS];
+  logic [TR_SAMPLE_W-1:0] win_first_r[WINDOWS];
+  logic [TR_SAMPLE_W-1:0] win_last_r[WINDOWS];
+  logic [WINDOW_W:0] put_r;
+  logic [WINDOW_W:0] search_r;
+  logic [WINDOW_W:0] free_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      put_r <= '0;
+    end else if (i_win_start) begin
+      put_r <= put_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_win_start) begin
+      settings_r[put_r[WINDOW_W-1:0]].win <= i_win;
+      settings_r[put_r[WINDOW_W-1:0]].thr <= i_thr;
+      settings_r[put_r[WINDOW_W-1:0]].half <= i_half;
+      settings_r[put_r[WINDOW_W-1:0]].level <= i_level;
+      win_first_r[put_r[WINDOW_W-1:0]] <= {i_win.grant.start - TR_TS_W'(i_win.grant.half), 1'b0};
+      win_last_r[put_r[WINDOW_W-1:0]] <= {i_win.grant.start + TR_TS_W'(i_win.grant.half), 1'b0};
+    end
+  end
+
+  // stage 4: the candidates of the beat that lie in the oldest open window
+  logic [TR_SAMPLE_W-1:0] head_first;
+  logic [TR_SAMPLE_W-1:0] head_last;
+  logic head_valid;
+  logic signed [TR_BEAT_IDX_W-1:0] from_first;
+  logic signed [TR_BEAT_IDX_W-1:0] from_last;
+  logic in_window;
+  logic first_beat;
+  logic last_beat;
+  logic [POS_W-1:0] low;
+  logic [POS_W-1:0] high;
+
+  always_comb begin
+    head_first = win_first_r[search_r[WINDOW_W-1:0]];
+    head_last  = win_last_r[search_r[WINDOW_W-1:0]];
+    head_valid = search_r != put_r;
+    from_first = cand_beat_r[4] - head_first[TR_SAMPLE_W-1:POS_W];
+    from_last  = cand_beat_r[4] - head_last[TR_SAMPLE_W-1:POS_W];
+    in_window  = valid_r[4] && head_valid && from_first >= 0 && from_last <= 0;
+    first_beat = in_window && from_first == 0;
+    last_beat  = in_window && from_last == 0;
+    low        = first_beat ? head_first[POS_W-1:0] : '0;
+    high       = last_beat ? head_last[POS_W-1:0] : POS_W'(SPB - 1);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      search_r <= '0;
+    end else if (last_beat) begin
+      search_r <= search_r + 1'b1;
+    end
+  end
+
+  logic [SPB-1:0] take_s5;
+  logic [7:5] in_window_r;
+  logic first_r[5:7];
+  logic last_r[5:7];
+  logic [WINDOW_W-1:0] slot_idx_r[5:7];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_window_r <= '0;
+    end else begin
+      in_window_r <= {in_window_r[6:5], in_window};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < SPB; s++) begin
+      take_s5[s] <= in_window && POS_W'(s) >= low && POS_W'(s) <= high;
+    end
+    first_r[5]    <= first_beat;
+    last_r[5]     <= last_beat;
+    slot_idx_r[5] <= search_r[WINDOW_W-1:0];
+    for (int stage = 6; stage <= 7; stage++) begin
+      first_r[stage]    <= first_r[stage-1];
+      last_r[stage]     <= last_r[stage-1];
+      slot_idx_r[stage] <= slot_idx_r[stage-1];
+    end
+  end
+
+  // stage 5: candidates with their neighbours, the previous beat's last one before the first
+  met_t p_last_r;
+  met_t p_first_r[6:7];
+
+  always_ff @(posedge i_clk) begin
+    p_last_r     <= p_s5[SPB-1];
+    p_first_r[6] <= p_s5[0];
+    p_first_r[7] <= p_first_r[6];
+  end
+
+  logic leaf_valid[SPB];
+  met_t leaf_key[SPB];
+  logic [CAND_W-1:0] leaf_data[SPB];
+
+  always_comb begin
+    cand_t cand;
+    for (int s = 0; s < SPB; s++) begin
+      cand.pend     = s == SPB - 1;
+      cand.pos      = POS_W'(s);
+      cand.energy   = energy_s5[s];
+      cand.p_next   = (s == SPB - 1) ? '0 : p_s5[(s+1)%SPB];
+      cand.p_prev   = (s == 0) ? p_last_r : p_s5[(s+SPB-1)%SPB];
+      leaf_valid[s] = take_s5[s];
+      leaf_key[s]   = p_s5[s];
+      leaf_data[s]  = cand;
+    end
+  end
+
+  // stage 6: best of each group of eight
+  logic best1_valid_r[GROUPS1];
+  met_t best1_key_r[GROUPS1];
+  logic [CAND_W-1:0] best1_data_r[GROUPS1];
+
+  for (genvar group = 0; group < GROUPS1; group++) begin : g_best1
+    logic in_valid[RADIX];
+    met_t in_key[RADIX];
+    logic [CAND_W-1:0] in_data[RADIX];
+    logic best_valid;
+    met_t best_key;
+    logic [CAND_W-1:0] best_data;
+
+    always_comb begin
+      for (int entry = 0; entry < RADIX; entry++) begin
+        in_valid[entry] = leaf_valid[group*RADIX+entry];
+        in_key[entry]   = leaf_key[group*RADIX+entry];
+        in_data[entry]  = leaf_data[group*RADIX+entry];
+      end
+    end
+
+    bcr_tr_detect_max #(
+        .N     (RADIX),
+        .KEY_W (TR_MET_W),
+        .DATA_W(CAND_W)
+    ) u_max (
+        .i_valid(in_valid),
+        .i_key  (in_key),
+        .i_data (in_data),
+        .o_valid(best_valid),
+        .o_key  (best_key),
+        .o_data (best_data)
+    );
+
+    always_ff @(posedge i_clk) begin
+      best1_valid_r[group] <= best_valid;
+      best1_key_r[group]   <= best_key;
+      best1_data_r[group]  <= best_data;
+    end
+  end
+
+  // stage 7: best of the beat, in at most two parts
+  logic best2_valid_r[GROUPS2];
+  met_t best2_key_r[GROUPS2];
+  logic [CAND_W-1:0] best2_data_r[GROUPS2];
+
+  for (genvar group = 0; group < GROUPS2; group++) begin : g_best2
+    localparam int FIRST = group * RADIX;
+    localparam int COUNT = (GROUPS1 - FIRST < RADIX) ? GROUPS1 - FIRST : RADIX;
+    logic in_valid[COUNT];
+    met_t in_key[COUNT];
+    logic [CAND_W-1:0] in_data[COUNT];
+    logic best_valid;
+    met_t best_key;
+    logic [CAND_W-1:0] best_data;
+
+    always_comb begin
+      for (int entry = 0; entry < COUNT; entry++) begin
+        in_valid[entry] = best1_valid_r[FIRST+entry];
+        in_key[entry]   = best1_key_r[FIRST+entry];
+        in_data[entry]  = best1_data_r[FIRST+entry];
+      end
+    end
+
+    bcr_tr_detect_max #(
+        .N     (COUNT),
+        .KEY_W (TR_MET_W),
+        .DATA_W(CAND_W)
+    ) u_max (
+        .i_valid(in_valid),
+        .i_key  (in_key),
+        .i_data (in_data),
+        .o_valid(best_valid),
+        .o_key  (best_key),
+        .o_data (best_data)
+    );
+
+    always_ff @(posedge i_clk) begin
+      best2_valid_r[group] <= best_valid;
+      best2_key_r[group]   <= best_key;
+      best2_data_r[group]  <= best_data;
+    end
+  end
+
+  // Stage 8 merges the running peak with the beat's best, earlier candidates first. The metric
+  // after a beat's last candidate belongs to the next beat, so a running peak there (pend) takes
+  // it from that beat's first candidate one cycle later.
+  logic run_valid_r;
+  met_t run_key_r;
+  peak_t run_r;
+  logic merge_valid[GROUPS2+1];
+  met_t merge_key[GROUPS2+1];
+  logic [PEAK_W-1:0] merge_data[GROUPS2+1];
+  logic merged_valid;
+  met_t merged_key;
+  peak_t merged;
+
+  always_comb begin
+    peak_t entry;
+    cand_t cand;
+    entry = run_r;
+    if (run_r.pend) begin
+      entry.p_next = p_first_r[7];
+      entry.pend   = 1'b0;
+    end
+    merge_valid[0] = run_valid_r && !first_r[7];
+    merge_key[0]   = run_key_r;
+    merge_data[0]  = entry;
+    for (int group = 0; group < GROUPS2; group++) begin
+      cand                 = best2_data_r[group];
+      entry.energy2        = cand.energy * cand.energy;
+      entry.peak           = {cand_beat_r[7], cand.pos};
+      entry.pend           = cand.pend;
+      entry.energy         = cand.energy;
+      entry.p_next         = cand.p_next;
+      entry.p_prev         = cand.p_prev;
+      merge_valid[group+1] = best2_valid_r[group];
+      merge_key[group+1]   = best2_key_r[group];
+      merge_data[group+1]  = entry;
+    end
+  end
+
+  bcr_tr_detect_max #(
+      .N     (GROUPS2 + 1),
+      .KEY_W (TR_MET_W),
+      .DATA_W(PEAK_W)
+  ) u_merge (
+      .i_valid(merge_valid),
+      .i_key  (merge_key),
+      .i_data (merge_data),
+      .o_valid(merged_valid),
+      .o_key  (merged_key),
+      .o_data (merged)
+  );
+
+  logic step;
+  logic done;
+
+  assign step = valid_r[7] && in_window_r[7];
+  assign done = step && last_r[7];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_valid_r <= 1'b0;
+    end else if (step) begin
+      run_valid_r <= merged_valid && !last_r[7];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (step) begin
+      run_key_r <= merged_key;
+      run_r     <= merged;
+    end
+  end
+
+  // The window's peak is held while its decision is formed. Windows end at least four beats
+  // apart, so it is not overwritten before the decision leaves.
+  logic [3:1] dec_r;
+  met_t peak_key_r;
+  peak_t peak_r;
+  settings_t dec_settings_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dec_r <= '0;
+    end else begin
+      dec_r <= {dec_r[2:1], done};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (done) begin
+      peak_key_r     <= merged_valid ? merged_key : '0;
+      peak_r         <= merged;
+      dec_settings_r <= settings_r[slot_idx_r[7]];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_r <= '0;
+    end else if (done) begin
+      free_r <= free_r + 1'b1;
+    end
+  end
+
+  // stages 9 and 10: threshold test and fine offset
+  logic found_s10;
+  logic signed [TR_FINE_W-1:0] fine_s10;
+
+  bcr_tr_detect_decide u_decide (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (dec_r[1]),
+      .i_p     (peak_key_r),
+      .i_p_prev(peak_r.p_prev),
+      .i_p_next(peak_r.p_next),
+      .i_e2    (peak_r.energy2),
+      .i_thr   (dec_settings_r.thr),
+      .o_found (found_s10),
+      .o_fine  (fine_s10)
+  );
+
+  // stage 11: decision
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_dec_valid <= 1'b0;
+      o_events    <= '0;
+    end else begin
+      o_dec_valid        <= dec_r[3];
+      o_events           <= '0;
+      o_events.found     <= dec_r[3] && found_s10;
+      o_events.not_found <= dec_r[3] && !found_s10;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (dec_r[3]) begin
+      o_dec.seq       <= dec_settings_r.win.seq;
+      o_dec.grant     <= dec_settings_r.win.grant;
+      o_dec.last_beat <= dec_settings_r.win.last_beat;
+      o_dec.found     <= found_s10;
+      o_dec.peak      <= peak_r.peak;
+      o_dec.fine      <= fine_s10;
+      o_dec.metric    <= peak_key_r;
+      o_dec.energy    <= peak_r.energy;
+      o_dec.half      <= dec_settings_r.half;
+      o_dec.level     <= dec_settings_r.level;
+    end
+  end
+
+  // build checks
+  if (LOOK * SPB < 2 * (TR_D - 1)) begin : g_bad_look
+    $error(
+        "bcr_tr_detect: %0d beats of look-ahead do not reach %0d samples past a beat",
+        LOOK,
+        2 * (TR_D - 1)
+    );
+  end
+  if (LOOK > TR_SPAN_GAP) begin : g_bad_gap
+    $error("bcr_tr_detect: the next window's weights would reach the trees of the last one");
+  end
+  if (GROUPS2 > 2 || SPB % RADIX != 0) begin : g_bad_spb
+    $error("bcr_tr_detect: the peak search takes %0d samples a beat in two levels of eight", SPB);
+  end
+  if (PIPE >= TR_DET_PIPE) begin : g_bad_pipe
+    $error("bcr_tr_detect: %0d stages exceed TR_DET_PIPE", PIPE);
+  end
+
+  // assertions
+  logic [WINDOW_W:0] open_windows;
+  logic [WINDOW_W:0] searched;
+
+  assign open_windows = put_r - free_r;
+  assign searched = search_r - free_r;
+
+  property p_queue_room;
+    @(posedge i_clk) disable iff (!i_rst_n) i_win_start |-> open_windows < (WINDOW_W + 1)'(WINDOWS);
+  endproperty
+
+  property p_search_order;
+    @(posedge i_clk) disable iff (!i_rst_n) searched <= open_windows;
+  endproperty
+
+  property p_head_ahead;
+    @(posedge i_clk) disable iff (!i_rst_n) valid_r[4] && head_valid |-> from_last <= 0;
+  endproperty
+
+  property p_decision_apart;
+    @(posedge i_clk) disable iff (!i_rst_n) done |-> dec_r == '0;
+  endproperty
+
+  property p_peak_held;
+    @(posedge i_clk) disable iff (!i_rst_n) dec_r[1] |-> !peak_r.pend;
+  endproperty
+
+  property p_peak_found;
+    @(posedge i_clk) disable iff (!i_rst_n) done |-> merged_valid && !merged.pend;
+  endproperty
+
+  property p_window_open;
+    @(posedge i_clk) disable iff (!i_rst_n) done |-> free_r != put_r;
+  endproperty
+
+  a_queue_room :
+  assert property (p_queue_room);
+  a_search_order :
+  assert property (p_search_order);
+  a_head_ahead :
+  assert property (p_head_ahead);
+  a_decision_apart :
+  assert property (p_decision_apart);
+  a_peak_held :
+  assert property (p_peak_held);
+  a_peak_found :
+  assert property (p_peak_found);
+  a_window_open :
+  assert property (p_window_open);
+
+endmodule

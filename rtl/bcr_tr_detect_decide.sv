@@ -1,0 +1,112 @@
+module bcr_tr_detect_decide
+  import bcr_tr_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_valid,
+    input  logic        [ TR_MET_W-1:0] i_p,
+    input  logic        [ TR_MET_W-1:0] i_p_prev,
+    input  logic        [ TR_MET_W-1:0] i_p_next,
+    input  logic        [ 2*TR_E_W-1:0] i_e2,
+    input  logic        [ TR_THR_W-1:0] i_thr,
+    output logic                        o_found,
+    output logic signed [TR_FINE_W-1:0] o_fine
+);
+
+  localparam int HALF_E2 = TR_E_W;
+  localparam int PROD_W = TR_THR_W + HALF_E2;
+  localparam int TEST_W = TR_MET_W + TR_THR_FRAC + 1;
+  localparam int DEN_W = TR_MET_W + 4;
+  localparam int STEPS = 1 << (TR_FINE_FRAC - 1);
+  localparam int RATIO_W = TR_MET_W + 2 + TR_FINE_FRAC + $clog2(STEPS) + 1;
+  localparam int Q_W = TR_FINE_FRAC;
+
+  typedef logic signed [DEN_W-1:0] den_t;
+
+  // stage 1: threshold products, numerator and denominator
+  logic [TR_MET_W-1:0] p_r;
+  logic                p_zero_r;
+  logic [  PROD_W-1:0] prod_high_r;
+  logic [  PROD_W-1:0] prod_low_r;
+  logic [TR_MET_W-1:0] num_abs_r;
+  logic                num_neg_r;
+  logic [   DEN_W-2:0] den_r;
+  logic                den_pos_r;
+
+  den_t                num;
+  den_t                den;
+
+  always_comb begin
+    num = den_t'(i_p_prev) - den_t'(i_p_next);
+    den = (den_t'(i_p) <<< 2) - (den_t'(i_p_prev) <<< 1) - (den_t'(i_p_next) <<< 1);
+  end
+
+  always_ff @(posedge i_clk) begin
+    p_r         <= i_p;
+    p_zero_r    <= i_p == '0;
+    prod_high_r <= i_thr * i_e2[2*TR_E_W-1:HALF_E2];
+    prod_low_r  <= i_thr * i_e2[HALF_E2-1:0];
+    num_neg_r   <= num < 0;
+    num_abs_r   <= TR_MET_W'((num < 0) ? -num : num);
+    den_pos_r   <= den > 0;
+    den_r       <= (DEN_W - 1)'(den);
+  end
+
+  // Stage 2 tests P 2^16 >= THR E^2 and divides. The quotient min(16, 32 |num| / den) has five
+  // bits only, so 32 |num| is compared with all sixteen multiples of den in one step.
+  logic signed [TEST_W:0] margin;
+  logic [STEPS-1:0] ge;
+  logic [Q_W:0] quotient;
+
+  always_comb begin
+    margin = (TEST_W + 1)'({p_r, TR_THR_FRAC'(0)}) - ((TEST_W + 1)'(prod_high_r) << HALF_E2)
+        - (TEST_W + 1)'(prod_low_r);
+    for (int step = 1; step <= STEPS; step++) begin
+      ge[step-1] = RATIO_W'({num_abs_r, TR_FINE_FRAC'(0)}) >= RATIO_W'(den_r) * RATIO_W'(step);
+    end
+    quotient = '0;
+    for (int step = 0; step < STEPS; step++) begin
+      quotient += (Q_W + 1)'(ge[step]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_found <= !p_zero_r && margin >= 0;
+    if (!den_pos_r) begin
+      o_fine <= '0;
+    end else if (num_neg_r) begin
+      o_fine <= -TR_FINE_W'(quotient);
+    end else begin
+      o_fine <= TR_FINE_W'(quotient);
+    end
+  end
+
+  // assertions
+  logic [2:1] valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[1], i_valid};
+    end
+  end
+
+  property p_fine_range;
+    @(posedge i_clk) disable iff (!i_rst_n) valid_r[2] |-> o_fine <= $signed(
+        TR_FINE_W'(STEPS)
+    ) && o_fine >= -$signed(
+        TR_FINE_W'(STEPS)
+    );
+  endproperty
+
+  property p_den_nonzero;
+    @(posedge i_clk) disable iff (!i_rst_n) valid_r[1] && den_pos_r |-> den_r != '0;
+  endproperty
+
+  a_fine_range :
+  assert property (p_fine_range);
+  a_den_nonzero :
+  assert property (p_den_nonzero);
+
+endmodule
