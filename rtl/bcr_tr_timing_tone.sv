@@ -20,7 +20,7 @@ module bcr_tr_timing_tone
   localparam int TERM_W = 2 * SYM_W + 4;
   localparam int SUM_W = TERM_W + $clog2(SPB);
   localparam int EDGE_W = 2 * SYM_W + 2;
-  localparam int FIELD_W = SUM_W + 4;
+  localparam int FIELD_W = TR_TONE_W + 1;
 
   // kinds of squared magnitude, each summed over even and odd samples
   localparam int K_X = 0;
@@ -32,7 +32,6 @@ module bcr_tr_timing_tone
   localparam int K_S = 6;
   localparam int K_SJ = 7;
 
-  typedef logic [SUM_W-1:0] sum_t;
   typedef logic signed [FIELD_W-1:0] field_t;
 
   // squared magnitudes at the two edges of a beat, sample 0 and the next beat's sample 0
@@ -215,13 +214,13 @@ module bcr_tr_timing_tone
     next_y_1_r <= y[SPB];
   end
 
-  // beat sums
-  sum_t  [         SUMS-1:0] total_2_r;
-  logic                      valid_2_r;
-  logic  [TR_BEAT_IDX_W-1:0] idx_2_r;
-  edge_t                     first_2_r;
-  edge_t                     next_2_r;
-  pair_t                     last_2_r;
+  // beat sums, still in carry-save form
+  logic  [         SUMS-1:0][1:0][SUM_W-1:0] total_2_r;
+  logic                                      valid_2_r;
+  logic  [TR_BEAT_IDX_W-1:0]                 idx_2_r;
+  edge_t                                     first_2_r;
+  edge_t                                     next_2_r;
+  pair_t                                     last_2_r;
 
   for (genvar sum = 0; sum < SUMS; sum++) begin : g_total
     logic [2*BLOCKS-1:0][SUM_W-1:0] rows;
@@ -245,7 +244,7 @@ module bcr_tr_timing_tone
     );
 
     always_ff @(posedge i_clk) begin
-      total_2_r[sum] <= row_sum + row_carry;
+      total_2_r[sum] <= {row_carry, row_sum};
     end
   end
 
@@ -264,7 +263,8 @@ module bcr_tr_timing_tone
     last_2_r  <= pair_terms(last_x_1_r, next_x_1_r, last_y_1_r, next_y_1_r);
   end
 
-  // Fields, each twice its value before the last shift. The products come from squared
+  // Fields, each twice its value before the last shift, in FIELD_W bits. The sums'
+  // carry-save rows wrap at 2^SUM_W, which the fields' width drops. The products come from squared
   // magnitudes of sums, 2 Re(x y*) = |x + y|^2 - |x|^2 - |y|^2 and 2 Im(x y*) =
   // |x + jy|^2 - |x|^2 - |y|^2, and the alternating sum of |x(n)|^2 + |x(n+1)|^2 over a
   // beat leaves only its first sample and the next beat's first.
@@ -288,7 +288,8 @@ module bcr_tr_timing_tone
   field_t twice_h12i;
 
   function automatic field_t alt(input int kind);
-    return field_t'(total_2_r[2*kind]) - field_t'(total_2_r[2*kind+1]);
+    return field_t'(total_2_r[2*kind][0]) + field_t'(total_2_r[2*kind][1])
+        - field_t'(total_2_r[2*kind+1][0]) - field_t'(total_2_r[2*kind+1][1]);
   endfunction
 
   always_comb begin
@@ -325,10 +326,10 @@ module bcr_tr_timing_tone
 
   always_ff @(posedge i_clk) begin
     o_idx       <= idx_2_r;
-    o_tone.s11e <= TR_TONE_W'(total_2_r[2*K_X]);
-    o_tone.s11o <= TR_TONE_W'(total_2_r[2*K_X+1]);
-    o_tone.s22e <= TR_TONE_W'(total_2_r[2*K_Y]);
-    o_tone.s22o <= TR_TONE_W'(total_2_r[2*K_Y+1]);
+    o_tone.s11e <= TR_TONE_W'(total_2_r[2*K_X][0] + total_2_r[2*K_X][1]);
+    o_tone.s11o <= TR_TONE_W'(total_2_r[2*K_X+1][0] + total_2_r[2*K_X+1][1]);
+    o_tone.s22e <= TR_TONE_W'(total_2_r[2*K_Y][0] + total_2_r[2*K_Y][1]);
+    o_tone.s22o <= TR_TONE_W'(total_2_r[2*K_Y+1][0] + total_2_r[2*K_Y+1][1]);
     o_tone.s12r <= TR_TONE_W'(twice_s12r >>> 1);
     o_tone.s12i <= TR_TONE_W'(twice_s12i >>> 1);
     o_tone.h11  <= TR_TONE_W'(twice_h11 >>> 1);
@@ -339,6 +340,8 @@ module bcr_tr_timing_tone
 
   // checks
   initial begin
+    assert (FIELD_W < SUM_W)
+    else $error("bcr_tr_timing_tone: fields of %0d bits see the wrap of the sums", FIELD_W);
     assert (SPB % BLOCK == 0)
     else $error("bcr_tr_timing_tone: %0d samples do not split into groups of %0d", SPB, BLOCK);
   end
