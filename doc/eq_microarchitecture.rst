@@ -9,7 +9,8 @@ R + lambda I, forms the taps and their quality, and chooses each burst's set in
 burst order through the tap table. bcr_eq_fir filters the delayed stream with
 two tap banks. bcr_eq_regs holds the registers, the training memory and the
 counters. Modules that do the same job as in Bursa-CR are shared: the RAM
-wrappers, the delay line, the CORDIC and the NCO phase and sine table.
+wrappers, the delay line, the ingress front end, the APB front end, the
+elaboration checks of the top, the CORDIC and the NCO phase and sine table.
 
 ::
 
@@ -107,8 +108,11 @@ Units
 bcr_eq_ingress
 ^^^^^^^^^^^^^^
 
-The input register and the framing are the shared ``bcr_framer``, which
-Bursa-CR's bcr_ingress uses too. The first beat of an accepted burst takes the
+The time base, the input register and framing (``bcr_framer``), the burst
+fields, the training position, the look-ahead stage, the delay line and the
+ingress events are the shared ``bcr_burst_front``, which Bursa-CR's
+bcr_ingress uses with its estimator window in place of the training. The
+first beat of an accepted burst takes the
 lower free slot in the cycle after it reaches the port, and in the same cycle
 the burst's settings and its training bank are copied into the slot
 (``bcr_eq_ingress_store``: two snapshots of T_MAX reference symbols in flops
@@ -145,7 +149,15 @@ target of each beat comes from ``bcr_nco_phase`` and one ``bcr_nco_lut`` per
 lane, four cycles after its read, in time for the multiply stage. The reads of
 a job start in its start cycle, and the P sweeps start in the cycle in which
 both the RF sweeps have ended and w has arrived, so R and P come out at the
-last cycle their bounds allow.
+last cycle their bounds allow. They need no slack, because no stage of the
+read stream or the engine ever waits. A read returns RD_LAT cycles after its
+issue, the sweeps follow back to back, and the P sweeps wait only for w,
+whose own bound is part of the P bound, so each output cycle is a fixed count
+from the job start. A stage added for slack would add a cycle to R_LAT or
+P_LAT, and so to the job length of the interface specification, which decides
+the busy fallbacks and slot releases at the ports. The assertions
+``a_r_in_time`` and ``a_p_in_time`` of bcr_eq_cov fail in the first cycle
+past each bound, the bound of P taken with w at the bound of bcr_eq_foe.
 
 bcr_eq_gj
 ^^^^^^^^^
@@ -205,9 +217,86 @@ bank.
 bcr_eq_regs
 ^^^^^^^^^^^
 
-The APB side follows Bursa-CR's bcr_regs. Writes to the configuration and
+The access decode and the PREADY and PSLVERR logic are the shared
+``bcr_apb_front``, as in Bursa-CR's bcr_regs, which also holds the APB
+protocol assertions. Writes to the configuration and
 the training memory pass through one pipeline register, so bcr_eq_ingress,
 which samples them in the cycle after a first beat, sees exactly the writes
 that completed before that beat. A TBL_CMD write holds ``o_pready`` low until
 the table acknowledges it, and a read command loads the window from the
 acknowledge.
+
+Unit boundary timing
+--------------------
+
+Every unit is laid out on its own, and so are the sub-modules named below,
+so each of their ports has a timing budget. Times are measured from the clock
+edge at the registers, because all units hang on one balanced clock tree. The
+figures are those of Bursa-CR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - maximum (ps)
+     - minimum (ps)
+   * - unit output, valid after the edge
+     - 417
+     - 30
+   * - unit input, arrival after the edge
+     - 417
+     - 30
+   * - output on a path through the unit, valid after the edge
+     - 834
+     - 30
+   * - input on a path through the unit, arrival after the edge
+     - 834
+     - 30
+
+The largest units are split along their sub-modules. A sub-module that is
+laid out apart is left out of the unit that holds it, and every net between
+the two becomes a port of each. These ports take the budgets above like any
+unit port. Where a sub-module has several instances they are alike, so it is
+laid out once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - sub-module
+     - held in
+     - instances
+   * - bcr_eq_gj
+     - bcr_eq_solve
+     - 1
+   * - bcr_eq_taps
+     - bcr_eq_solve
+     - 1
+   * - bcr_eq_gj_row
+     - bcr_eq_gj
+     - 27, one for each row but the pivot row
+   * - bcr_eq_fir_lane
+     - bcr_eq_fir
+     - 64, one for each lane
+
+The start of the taps crosses bcr_eq_solve without a register, because the
+taps start in the cycle in which the later of the elimination result and P
+arrives. Its ports get the figures of a path through a unit, which give the
+rest of bcr_eq_solve 417 ps and bcr_eq_taps what is left of the period.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - outputs
+     - from inputs
+     - receiving unit
+   * - bcr_eq_solve
+     - the start, P and E_t of bcr_eq_taps
+     - ``i_p_valid``, ``i_p``, ``i_et`` and the valid of bcr_eq_gj
+     - bcr_eq_taps (``i_valid``, ``i_p``, ``i_et``)
+
+Ports that are also ports of the block (the AXI4-Stream input in
+bcr_eq_ingress, the output stream and the record in bcr_eq_fir, the APB port
+and ``o_irq`` in bcr_eq_regs, and ``i_rst_n`` everywhere) keep the port timing
+of the interface specification and are timed from the clock edge at
+``i_clk``.

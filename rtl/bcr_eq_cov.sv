@@ -505,4 +505,48 @@ module bcr_eq_cov
   a_r_before_p :
   assert property (p_r_before_p);
 
+`ifndef SYNTHESIS
+  // No stage stalls, so R and P come at fixed cycles after the job start, in the last cycles
+  // that the job length allows. These checks fail as soon as a change costs a cycle. The bound
+  // of P takes w at the bound of bcr_eq_foe, as the job length does.
+  int job_age_r;
+  int job_t_r;
+  int job_m_r;
+  int check_tb;
+  int w_bound;
+  int r_bound;
+  int p_bound;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_age_r <= 0;
+    end else if (i_job_valid) begin
+      job_age_r <= 1;
+      job_t_r   <= int'(i_job.cfg.t);
+      job_m_r   <= int'(i_job.cfg.m);
+    end else begin
+      job_age_r <= job_age_r + 1;
+    end
+  end
+
+  assign check_tb = job_t_r >> LANE_SHIFT;
+  assign w_bound  = foe_cycles(job_t_r, job_m_r);
+  assign r_bound  = check_tb * R_SWEEPS + R_LAT;
+  assign p_bound  = max2(check_tb * R_SWEEPS, w_bound) + check_tb * P_SWEEPS + P_LAT;
+
+  property p_r_in_time;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    busy_r && !r_sent_r && !o_r_valid |-> job_age_r < r_bound;
+  endproperty
+
+  property p_p_in_time;
+    @(posedge i_clk) disable iff (!i_rst_n) busy_r && !o_p_valid |-> job_age_r < p_bound;
+  endproperty
+
+  a_r_in_time :
+  assert property (p_r_in_time);
+  a_p_in_time :
+  assert property (p_p_in_time);
+`endif
+
 endmodule
