@@ -194,6 +194,23 @@ module bcr_eq_fir
     s1_window_r <= window;
   end
 
+  // Each lane's keep is decoded from the beat's lane count a stage ahead and
+  // registered, so that it reaches the lanes straight from a register.
+  logic [LANE_CNT_W-1:0] s1_count;
+  logic [     LANES-1:0] s2_keep_r;
+
+  assign s1_count = beat_lanes(s1_side_r.trunc, s1_side_r.last, s1_side_r.lanes);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_keep_r <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        s2_keep_r[lane] <= s1_valid_r && (lane < int'(s1_count));
+      end
+    end
+  end
+
   // stage 2 and 3, products in the lanes
   logic                            s2_valid_r;
   eq_side_t                        s2_side_r;
@@ -231,7 +248,7 @@ module bcr_eq_fir
         .i_clk   (i_clk),
         .i_sym   (lane_sym),
         .i_taps  (s1_taps_r[lane/COPY_LANES]),
-        .i_keep  (s2_valid_r && (lane < int'(s2_count))),
+        .i_keep  (s2_keep_r[lane]),
         .o_y     (lane_y[lane])
     );
   end
