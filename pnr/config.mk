@@ -53,6 +53,13 @@ ifeq ($(filter $(UNIT),bcr_ingress bcr_eq_ingress),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
+# The rest of bcr_eq_fir takes whole beats from the delay line into
+# registers, and hold repaired to a margin of zero left 3.3 ps short there
+# after routing.
+ifeq ($(UNIT),bcr_eq_fir)
+export HOLD_SLACK_MARGIN = 10
+endif
+
 # hold repair of the block's input stream
 ifneq ($(filter $(UNIT),bcr_ingress bcr_eq_ingress),)
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))input_hold.tcl
