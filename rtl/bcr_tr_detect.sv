@@ -192,30 +192,18 @@ module bcr_tr_detect
     end
   end
 
-  // pattern weights, decoded once per symbol when a window starts
-  function automatic int sign_of(input logic bit_value);
-    return bit_value ? -1 : 1;
-  endfunction
+  // Pattern weights, decoded once per symbol when a window starts. With s(b) = 1 - 2b, each
+  // product of two pattern signs is s of their XOR, so 2 - (number of set XORs) gives v_k.
+  typedef logic signed [2:0] weight_t;
 
-  // v_k from conj(d_(k-1)) d_k of both polarizations
-  function automatic void weight(input logic [3:0] last, input logic [3:0] now, output int re,
-                                 output int im);
-    int last_i;
-    int last_q;
-    int now_i;
-    int now_q;
-    re = 0;
-    im = 0;
-    for (int pol = 0; pol < 2; pol++) begin
-      last_i = sign_of(last[2*pol]);
-      last_q = sign_of(last[2*pol+1]);
-      now_i  = sign_of(now[2*pol]);
-      now_q  = sign_of(now[2*pol+1]);
-      re += last_i * now_i + last_q * now_q;
-      im += last_i * now_q - last_q * now_i;
-    end
-    re = re / 2;
-    im = im / 2;
+  function automatic void weight(input logic [3:0] last, input logic [3:0] now, output weight_t re,
+                                 output weight_t im);
+    logic [3:0] re_flips;
+    logic [3:0] im_flips;
+    re_flips = last ^ now;
+    im_flips = {~(last[3] ^ now[2]), last[2] ^ now[3], ~(last[1] ^ now[0]), last[0] ^ now[1]};
+    re = weight_t'(2) - weight_t'($countones(re_flips));
+    im = weight_t'(2) - weight_t'($countones(im_flips));
   endfunction
 
   // conj(v) Z has Re = vr Re Z + vi Im Z and Im = vr Im Z - vi Re Z, each a kept form of Z
@@ -226,7 +214,8 @@ module bcr_tr_detect
     logic       neg;
   } part_t;
 
-  function automatic void terms_of(input int vr, input int vi, output part_t re, output part_t im);
+  function automatic void terms_of(input weight_t vr, input weight_t vi, output part_t re,
+                                   output part_t im);
     re = '0;
     im = '0;
     if (vr != 0 && vi == 0) begin
@@ -258,8 +247,8 @@ module bcr_tr_detect
   logic [TR_C_W-1:0] im_ones_r;
 
   always_comb begin
-    int vr;
-    int vi;
+    weight_t vr;
+    weight_t vi;
     re_ones = '0;
     im_ones = '0;
     for (int k = 1; k <= TERMS; k++) begin
