@@ -170,6 +170,8 @@ Equalizer
 
 The Bursa-EQ plan was reviewed the same way before its design work. Each row
 below gives the failing case, the change made and the test that covers it.
+Rows EQ-DR-05 to EQ-DR-07 come from a later review of the code of both
+blocks.
 
 .. list-table::
    :header-rows: 1
@@ -222,3 +224,32 @@ below gives the failing case, the change made and the test that covers it.
        its own sideband with the burst's first beat.
      - every eq/top test (``o_rec`` on every burst), chain (the
        equalizer's output ports drive Bursa-CR's input ports)
+   * - EQ-DR-05
+     - bcr_eq_ingress held a second copy of the burst fields, training
+       position and look-ahead stage of bcr_ingress beyond the shared framer,
+       bcr_eq_regs a second copy of the APB handling of bcr_regs, and
+       bcr_eq_top of the elaboration checks of bcr_top. A fix made in one copy
+       could miss the other, and Bursa-TR would have added a third.
+     - minor
+     - The shared modules bcr_burst_front, bcr_apb_front and
+       bcr_build_checks, used by both blocks, with every port cycle of both
+       blocks unchanged. bcr_apb_front carries the APB protocol assertions.
+     - every top, eq/top and chain test, unit/ingress/directed,
+       eq/unit/ingress/random_1, eq/unit/regs/all
+   * - EQ-DR-06
+     - The top-level testbenches of both blocks and the chain testbench each
+       had their own vector reader and APB requester.
+     - minor
+     - One testbench package, ``dv/common/tb_common_pkg.sv``, with the vector
+       reader and an APB requester used by all three.
+     - every top, eq/top and chain test
+   * - EQ-DR-07
+     - bcr_eq_cov delivers R and P in the last cycle that the job length
+       allows. A pipeline stage added there later would end a job before its
+       result.
+     - minor
+     - No slack is added, because a stage would change the job length of the
+       interface specification. The microarchitecture states why none is
+       needed, and the assertions ``a_r_in_time`` and ``a_p_in_time`` of
+       bcr_eq_cov fail in the first cycle past each bound.
+     - every eq/unit/cov and eq/top test

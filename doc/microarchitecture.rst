@@ -63,6 +63,32 @@ Units
      - APB4 slave, configuration, staged sync word, source table access,
        counters, status and interrupt
 
+Four modules serve Bursa-CR and Bursa-EQ alike, so that the two blocks keep
+one copy of the logic they have in common.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - function
+     - used by
+   * - bcr_framer
+     - Input register, framing, framing errors and start spacing
+     - bcr_burst_front
+   * - bcr_burst_front
+     - Time base, burst fields, admission slot, position in the burst's head
+       (the estimator window here, the training in Bursa-EQ), look-ahead
+       stage, delay line and ingress events
+     - bcr_ingress, bcr_eq_ingress
+   * - bcr_apb_front
+     - APB access decode, PREADY and PSLVERR from the register unit's done
+       and error, APB protocol assertions
+     - bcr_regs, bcr_eq_regs
+   * - bcr_build_checks
+     - Elaboration checks of the lane count, the delay line, the queue depth
+       and the sequence number width
+     - bcr_top, bcr_eq_top
+
 Per-burst information moves in order. Descriptors go from bcr_ingress to
 bcr_solve, results from bcr_solve to bcr_nco, and sync decisions from
 bcr_sync into the record slots of bcr_egress. Every entry carries the burst
