@@ -491,34 +491,34 @@ Proofs
        and in no other cycle, SET_LEAD cycles ahead of the burst's first beat
        on the delay line
      - ``a_set_due``
-     - eq_tags bmc_ci, bmc
-     - bounded, 20 and 26
-     - pass, but no burst is due within the bound
+     - eq_tags bmc_ci, bmc, short16
+     - bounded, 20, 26 and 26
+     - pass, sets leave from cycle 25 in short16 only
    * - the record carries the due burst's sequence number and source, so no
        burst is skipped or repeated
      - ``a_set_seq``
-     - eq_tags bmc_ci, bmc
-     - bounded, 20 and 26
-     - pass, no set within the bound
+     - eq_tags bmc_ci, bmc, short16
+     - bounded, 20, 26 and 26
+     - pass, sets in short16 only
    * - a set of kind new is the set solved for that burst, with its step and
        quality, kind and reason follow the fallback rule, and a burst without
        a finished job has step and quality zero
      - ``a_set_taps``, ``a_set_kind``, ``a_set_reason``, ``a_set_step``
-     - eq_tags bmc_ci, bmc
-     - bounded, 20 and 26
-     - pass, no set within the bound
+     - eq_tags bmc_ci, bmc, short16
+     - bounded, 20, 26 and 26
+     - pass, sets in short16 only
    * - a job starts only for a waiting admitted burst with its whole training
        and no job of its own yet
      - ``a_job_burst``
-     - eq_tags bmc_ci, bmc
-     - bounded, 20 and 26
+     - eq_tags bmc_ci, bmc, short16
+     - bounded, 20, 26 and 26
      - pass
    * - a solved set belongs to a running job and is never replaced before its
        burst's set is chosen, and no more bursts are in flight than the
        descriptor queue holds
      - ``a_result_job``, ``a_result_kept``, ``a_flight``
-     - eq_tags bmc_ci, bmc
-     - bounded, 20 and 26
+     - eq_tags bmc_ci, bmc, short16
+     - bounded, 20, 26 and 26
      - pass
    * - every add of the R and P correlation sums, of E_t, of the four lag
        sums and of C(0) gives the exact sum, so none wraps
@@ -570,29 +570,36 @@ Proofs
        settings, in the first cycle x in which the engine is idle and
        (x - c) + ACQ <= EQ_DELAY_LIMIT, and in no other cycle
      - ``a_job_start``, ``a_job_deadline``
-     - eq_sched sched64_ci, sched64, wrap64
-     - bounded, 24, 32 and 24
-     - pass
+     - eq_sched sched64_ci, sched64, wrap64, short16
+     - bounded, 24, 32, 24 and 20
+     - pass, a job starts at the end of another in short16 only
    * - jobs start in burst order
      - ``a_job_order``
-     - eq_sched sched64_ci, sched64, wrap64
-     - bounded, 24, 32 and 24
-     - pass
+     - eq_sched sched64_ci, sched64, wrap64, short16
+     - bounded, 24, 32, 24 and 20
+     - pass, a second job in short16 only
    * - a waiting job is dropped in the first cycle in which the rule fails,
        nothing starts in the cycle the oldest job is dropped, and a slot is
        free two cycles after a drop and one cycle after a job's end or a cut
        training's report, so a burst whose first beat comes one cycle after
        the drop or in cycle x + ACQ can take it
      - ``a_slot_free``, ``a_no_start_on_drop``
-     - eq_sched sched64_ci, sched64, wrap64
-     - bounded, 24, 32 and 24
-     - pass, the first drop needs about 25 cycles
+     - eq_sched sched64_ci, sched64, wrap64, short16
+     - bounded, 24, 32, 24 and 20
+     - pass, the first drop needs about 25 cycles in the 64-lane tasks and
+       10 in short16
+   * - one job at most waits for the engine, because a running job keeps its
+       slot until it ends, so two jobs never wait at once
+     - ``a_one_waiting``
+     - eq_sched sched64_ci, sched64, wrap64, short16
+     - bounded, 24, 32, 24 and 20
+     - pass
    * - a job ends, with its set decided, in cycle x + ACQ, no later than
        c + EQ_DELAY_LIMIT, when the table pops its burst's descriptor
      - ``a_decided_in_time``
-     - eq_sched sched64_ci, sched64, wrap64
-     - bounded, 24, 32 and 24
-     - pass, but no job ends within the bound
+     - eq_sched sched64_ci, sched64, wrap64, short16
+     - bounded, 24, 32, 24 and 20
+     - pass, jobs end from cycle 17 in short16 only
 
 Tag alignment
 ^^^^^^^^^^^^^
@@ -616,21 +623,114 @@ compares each set, record and job with the specification's rules. The unit's
 own assertions use implications, which the proof reader does not take, so
 they are left out of the proof.
 
-The bound is far too short for the set properties. The first set is due 98
-cycles after reset, and the check took 28 s at depth 20, 121 s at depth 26,
-and grew about 1.4 times with each further cycle, so a depth past 100 was
-not run. These times were measured by running sby on the task alone, not
-through ``make formal``. Within the bound the proof covers descriptors,
-reports, the first jobs and the absence of early sets. The set properties are
-checked in simulation only: the checker is bound into bcr_eq_solve in the
-solve unit testbench and its m4 build, and all 18 tests passed with it in
-both simulators, which covers busy drops, cut and short trainings, resets
-and the table commands of those tests.
+The bounds of bmc_ci and bmc are far too short for the set properties. At
+their sizes the first set is due 98 cycles after reset, and the check took
+28 s at depth 20, 121 s at depth 26, and grew about 1.4 times with each
+further cycle. Within those bounds the proof covers descriptors, reports, the
+first jobs and the absence of early sets.
+
+The tasks short16 and cover16 reach the sets. They check bcr_eq_solve at 16
+lanes, NTAPS 3, T_MAX 64 and M_MAX 2 with a copy of ``bcr_eq_pkg`` in which
+the latencies of the arithmetic and the delay margin are cut. The copy is
+written by ``formal/eq_short/short_pkg.py`` when the task runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - constant
+     - ``bcr_eq_pkg``
+     - short copy
+   * - CORR_PAR
+     - 16
+     - 64, so R_SWEEPS and P_SWEEPS are 1
+   * - R_LAT, P_LAT, FOE_LAT
+     - 6, 6, 20
+     - 1, 1, 1
+   * - GJ_LAT
+     - GJ_INIT + DIM PIVOT_CYCLES + GJ_BACK
+     - 2
+   * - W_LAT
+     - 36
+     - 3
+   * - EQ_DELAY_MARGIN
+     - 16
+     - 0
+
+ACQ is then 13 cycles, EQ_DELAY_BEATS 25 and EQ_DELAY_LIMIT 21, so a burst's
+set leaves 23 cycles after its first beat. The stand-ins answer within the
+cut GJ_LAT and W_LAT - 1, and the environment sends w, R and P within the
+bounds of the cut job length. The scheduler, the table and bcr_eq_solve are
+the RTL, and every other constant is that of the build. Only the top 3 bits
+of a solved set and of a table read are free, the same bits in every tap
+(``EQ_FREE_TOP_W``), which keeps the search short. A set moves as one word,
+so a set of another burst still shows in those bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - mode
+     - depth
+     - engine
+     - set
+     - seconds
+   * - bmc_ci
+     - bmc
+     - 20
+     - abc bmc3
+     - ``make formal``
+     - 28
+   * - bmc
+     - bmc
+     - 26
+     - abc bmc3
+     - ``make formal-full``
+     - 121
+   * - short16
+     - bmc
+     - 26
+     - abc bmc3
+     - ``make formal-full``
+     - 261
+   * - cover16
+     - cover
+     - 26
+     - smtbmc yices
+     - ``make formal-full``
+     - 86
+
+The times of bmc_ci and bmc were measured by running sby on the task alone,
+those of short16 and cover16 while other work loaded the machine. bmc_ci took
+167 s when run again on that machine with the free values driven as below.
+cover16 reaches a set leaving, a set of kind new and a
+set with reason busy, each in cycle 25. It runs with ``cover_assert``, so
+every assertion is also checked along the traces that reach the covers.
+short16 checks every assertion on every trace up to cycle 25, which holds the
+set of the first burst only, since first beats are 3 cycles apart or more.
+Each further cycle took about 1.4 times as long as the one before.
+
+The stand-ins' free values are undriven wires. The script drives them with
+free values before ``prep``, because ``prep`` otherwise takes each one as
+undefined and every reader then sees a value of its own. Before that change
+cover16 showed a false failure of ``a_set_kind`` on a set of kind new, whose
+fit differed between the table and the checker. No set leaves within the
+bounds of bmc_ci and bmc, so their results did not depend on it.
+
+The set properties are also checked in simulation: the checker is bound into
+bcr_eq_solve in the solve unit testbench and its m4 build, and all 18 tests
+passed with it in both simulators, which covers busy drops, cut and short
+trainings, resets and the table commands of those tests.
 
 A copy of bcr_eq_sched that makes a cut burst eligible failed
 ``a_job_burst`` at depth 6. A copy of bcr_eq_table that keeps the previous
 source in the record of a burst without a finished job failed ``a_set_seq``
-in the solve test mixed_1 in both simulators.
+in the solve test mixed_1 in both simulators. Three copies of bcr_eq_table,
+each with one deliberate test bug, were run in short16. A set that leaves one
+cycle late failed ``a_set_due`` and a short burst given a new set failed
+``a_set_kind``, both at cycle 25. A buffer that takes any solved set for the
+head burst passed, because within the bound the buffer never holds the set
+of another burst. In the solve test mixed_1 it failed the table's own
+``a_no_seq_err`` and the testbench's compare in the team simulator.
 
 Accumulator headroom
 ^^^^^^^^^^^^^^^^^^^^
@@ -843,29 +943,66 @@ as in the filter proof.
      - abc bmc3
      - ``make formal-full``
      - 77
+   * - short16
+     - bmc
+     - 20
+     - abc bmc3
+     - ``make formal-full``
+     - 263
+   * - cover16
+     - cover
+     - 20
+     - smtbmc yices
+     - ``make formal``
+     - 34
 
 The times were measured by running sby on each task alone while one other
-proof ran. The search grows by about 1.15 times with each cycle. A PDR run of
+proof ran, those of short16 and cover16 on a machine loaded with other work.
+sched64_ci took 479 s when run again on that machine with ``a_one_waiting``. The search grows by about 1.15 times with each cycle. A PDR run of
 an earlier set-up (16 lanes, a free start of the time base) gave no answer in
 12 minutes, so the proof is bounded. The cover task reaches a job that runs
 while another waits (cycle 7), a drop (cycle 24) and a burst admitted into
 the dropped slot with its first beat one cycle after the drop (cycle 29), so
 sched64_ci stops one cycle short of the first drop.
 
-The bound is too short for a job to end, because ACQ is at least 95 cycles.
-``a_decided_in_time`` is therefore checked within the bound only in that no
-job ends early, and the end of a job in cycle x + ACQ is checked in
-simulation. Within sched64's bound a job can be dropped and its slot taken
-again, with T of 64 and 128. Two waiting jobs, where the younger one can be
-dropped while the older one starts, need a job to end and are also left to
-simulation.
+The 64-lane bounds are too short for a job to end, because ACQ is at least
+95 cycles, so those tasks check ``a_decided_in_time`` only in that no job ends
+early. Within sched64's bound a job can be dropped and its slot taken again,
+with T of 64 and 128.
+
+The tasks short16 and cover16 reach the end of a job. They check
+bcr_eq_sched at 16 lanes, NTAPS 3, T_MAX 64 and M_MAX 4 with the short copy
+of ``bcr_eq_pkg`` described under Tag alignment. ACQ is then 13 cycles for M
+up to 2 and 19 for M of 3 and 4, EQ_DELAY_LIMIT is 27, and the time base has
+7 bits and does not wrap within the bound. The unit itself is the RTL, with
+its job length table built from the short constants. cover16 reaches a job
+that runs while another waits (cycle 7), a drop (cycle 10), a burst admitted
+into the dropped slot (cycle 15), the end of a job (cycle 17) and the end of
+a job with the waiting job starting in the same cycle (cycle 17). It runs
+with ``cover_assert``, so the assertions are also checked along those traces.
+short16 checks every assertion on every trace up to cycle 19, so the end of
+the first job, the start of the next one at that end and their order are
+checked against the rules. A PDR run of short16's properties (with a delay
+margin of 2) gave no answer in 12 minutes and was stopped, so the proof is
+bounded.
+
+Two jobs never wait at once. A running job keeps its slot until it ends, and
+a burst's training report comes before the next descriptor, so in the cycle
+the engine frees the one waiting job starts or is dropped. ``a_one_waiting``
+checks this on the unit's own slot flags (``pending_r`` and ``eligible_r``,
+connected by the bind). A cover of both slots waiting was not reached within
+29 cycles in a cover run with a delay margin of 2, and the unit's choice of
+the older of two waiting jobs (``older_r``) is never exercised.
 
 Four copies of bcr_eq_sched, each with one deliberate test bug, failed: the
 deadline one cycle late (``a_job_deadline`` at depth 24), the deadline one
 cycle early and the oldest slot taken whether it waits or not
 (``a_job_start`` at depth 24), and a dropped slot never freed
 (``a_slot_free`` at depth 32). A copy whose jobs take ACQ + 1 cycles passed
-the bounded check, as no job ends within it.
+the 64-lane tasks, as no job ends within them, and failed ``a_decided_in_time`` at cycle 17 in
+short16. A copy that keeps a started job's slot pending failed
+``a_one_waiting`` in short16 at cycle 7, and in the solve test mixed_1 in the
+team simulator.
 
 The checker is bound into bcr_eq_sched in every build of the solve unit
 testbench, and all 18 tests passed with it in Verilator and in the other
@@ -954,8 +1091,11 @@ What is not checked
 -------------------
 
 * The proofs hold within the limits listed with each of them under Proofs.
-  The set properties of the tag alignment, the end of a job in its
-  deadline and the order of two waiting jobs are checked in simulation only.
+  The sets of the tag alignment and the end of a job are reached only in
+  the 16-lane tasks with the short constants, within bounds that hold the
+  first set and the first job ends. At the other sizes those properties are
+  checked in simulation. Two jobs never wait at once, so the unit's choice
+  between them is never made.
 * The chain of the two blocks runs at 16 lanes, with six trained bursts and
   one seed. The production build of the chain was not run.
 * The model lists no ``o_irq`` cycles, so the interrupt is checked at STATUS

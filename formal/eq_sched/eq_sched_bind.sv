@@ -9,5 +9,6 @@ bind bcr_eq_sched bcr_eq_sched_sva u_eq_sched_sva (
     .i_train      (i_train),
     .o_job_valid  (o_job_valid),
     .o_job        (o_job),
-    .o_job_end    (o_job_end)
+    .o_job_end    (o_job_end),
+    .slot_waiting (pending_r & eligible_r)
 );

@@ -118,6 +118,10 @@ module bcr_eq_sched_check
                   && (u_dut.pending_r & u_dut.eligible_r) != '0);
   c_drop :
   cover property (@(posedge i_clk) started_r && i_rst_n && (u_dut.dropped_r != '0));
+  c_job_end :
+  cover property (@(posedge i_clk) started_r && i_rst_n && job_end);
+  c_end_and_start :
+  cover property (@(posedge i_clk) started_r && i_rst_n && job_end && job_valid);
   logic [1:0] dropped_hist_r;
 
   always_ff @(posedge i_clk) begin

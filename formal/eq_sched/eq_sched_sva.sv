@@ -12,7 +12,8 @@ module bcr_eq_sched_sva
     input eq_train_t           i_train,
     input logic                o_job_valid,
     input eq_job_t             o_job,
-    input logic                o_job_end
+    input logic                o_job_end,
+    input logic [EQ_SLOTS-1:0] slot_waiting
 );
 
   // job length of the settings, one row per legal T and M
@@ -161,6 +162,11 @@ module bcr_eq_sched_sva
   // starts is not ruled out, because the oldest job starts in the first cycle it can.
   a_no_start_on_drop :
   assert property (@(posedge i_clk) !i_rst_n || !(o_job_valid && drop[oldest]));
+
+  // A running job keeps its slot until it ends, so one job at most waits for the engine, and the
+  // choice between two waiting jobs is never made.
+  a_one_waiting :
+  assert property (@(posedge i_clk) !i_rst_n || (slot_waiting != '1));
 
   // the set is decided by x + ACQ, no later than the pop at c + EQ_DELAY_LIMIT
   a_decided_in_time :

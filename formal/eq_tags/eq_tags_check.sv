@@ -271,6 +271,16 @@ module bcr_eq_tags_check
       .o_set_rec    (set_rec)
   );
 
+  // reachability
+  c_set :
+  cover property (@(posedge i_clk) started_r && i_rst_n && set_valid);
+  c_set_new :
+  cover property (@(posedge i_clk) started_r && i_rst_n && set_valid
+                  && (set_rec.kind == SET_NEW));
+  c_set_busy :
+  cover property (@(posedge i_clk) started_r && i_rst_n && set_valid
+                  && (set_rec.reason == FB_BUSY));
+
   logic unused_ok;
   assign unused_ok = &{1'b0, tbl_rsp};
 

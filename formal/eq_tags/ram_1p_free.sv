@@ -15,7 +15,11 @@ module bcr_ram_1p #(
   // depend on.
   (* anyseq *) logic [WIDTH-1:0] free_rdata;
 
+`ifdef EQ_FREE_TOP_W
+  assign o_rdata = WIDTH'({WIDTH{free_rdata[WIDTH-1-:`EQ_FREE_TOP_W]}});
+`else
   assign o_rdata = free_rdata;
+`endif
 
   logic unused_ok;
   assign unused_ok = &{1'b0, i_clk, i_en, i_we, i_addr, i_wdata};

@@ -50,9 +50,23 @@ module bcr_eq_taps
     end
   end
 
+  // With EQ_FREE_TOP_W set, only that many top bits of a set are free, the same in every tap,
+  // which keeps a long search short. A set moves as one word, so a set out of place still shows.
+  tap_set_t set;
+
+`ifdef EQ_FREE_TOP_W
+  always_comb begin
+    for (int tap = 0; tap < NTAPS_ALL; tap++) begin
+      set[tap] = tap_t'({free_taps[0][W_TAP-1-:`EQ_FREE_TOP_W], (W_TAP - `EQ_FREE_TOP_W)'(0)});
+    end
+  end
+`else
+  assign set = free_taps;
+`endif
+
   always_ff @(posedge i_clk) begin
     if (fire) begin
-      o_taps    <= free_taps;
+      o_taps    <= set;
       o_fit_ok  <= free_fit_ok;
       o_quality <= free_quality;
     end
