@@ -37,7 +37,7 @@ module bcr_tr_detect_decide
   den_t                den;
 
   always_comb begin
-    num = den_t'(i_p_prev) - den_t'(i_p_next);
+    num = den_t'(i_p_next) - den_t'(i_p_prev);
     den = (den_t'(i_p) <<< 2) - (den_t'(i_p_prev) <<< 1) - (den_t'(i_p_next) <<< 1);
   end
 

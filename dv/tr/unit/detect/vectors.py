@@ -82,7 +82,7 @@ def decide(z_re, z_im, e, nibbles, first, last, thr, d):
     p_after = int(p[best + 2])
     e_peak = int(energy[best + 1])
     found = p_peak > 0 and (p_peak << THR_FRAC) >= thr * e_peak * e_peak
-    num = p_before - p_after
+    num = p_after - p_before
     den = 2 * (2 * p_peak - p_before - p_after)
     if den <= 0:
         fine = 0
