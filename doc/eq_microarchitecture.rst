@@ -209,10 +209,11 @@ outside the burst, and registers the taps of the beat's bank for each group
 of 16 lanes. Each lane then forms its four sums of 4K products and the
 rounding half as one sum of products, which synthesis builds as one
 carry-save tree with a single carry-propagate add, and registers it. The last
-stage shifts, saturates and masks the lanes past the count. A set arrives two
-cycles ahead of its burst, waits in the idle bank and takes over at the
-burst's first beat, while the previous burst's last beat still reads the old
-bank.
+stage shifts, saturates and masks the lanes past the count, with the mask of
+each lane decoded from the lane count a stage ahead and registered. A set
+arrives two cycles ahead of its burst, waits in the idle bank and takes over
+at the burst's first beat, while the previous burst's last beat still reads
+the old bank.
 
 bcr_eq_regs
 ^^^^^^^^^^^
@@ -277,6 +278,11 @@ laid out once.
    * - bcr_eq_fir_lane
      - bcr_eq_fir
      - 64, one for each lane
+
+bcr_eq_gj_row does not fit these budgets. A row multiplies its operands in
+the cycle in which they leave the kept copies and the store of bcr_eq_gj, and
+its output is shifted in the cycle that writes it back into the store, so
+both of its boundaries lie inside paths of nearly a full period.
 
 The start of the taps crosses bcr_eq_solve without a register, because the
 taps start in the cycle in which the later of the elimination result and P
