@@ -2,6 +2,7 @@
 
 BUILDS := prod l16 n256 m4 m64
 EQ_BUILDS := eq eq_l16 eq_k3 eq_k15 eq_t256 eq_m4
+TR_BUILDS := tr tr_l16 tr_w32 tr_d32
 SIM ?= both
 TESTS ?=
 TEST_BUILD ?= build/tests
