@@ -9,13 +9,17 @@ FILES_eq_k3 := rtl/bcr_eq_k3.f
 FILES_eq_k15 := rtl/bcr_eq_k15.f
 FILES_eq_t256 := rtl/bcr_eq_t256.f
 FILES_eq_m4 := rtl/bcr_eq_m4.f
+FILES_tr := rtl/bcr_tr.f
+FILES_tr_l16 := rtl/bcr_tr_l16.f
+FILES_tr_w32 := rtl/bcr_tr_w32.f
+FILES_tr_d32 := rtl/bcr_tr_d32.f
 MODELS_F := dv/models/models.f
 
 # macro models: the bcr_ ones are helpers, the rest are the platform's macros
 MODELS := $(shell sed -e 's://.*::' $(MODELS_F))
 MACROS := $(filter-out bcr_%,$(basename $(notdir $(MODELS))))
 LINT_BUILD ?= prod
-RTL_LISTED := $(shell sed -e 's://.*::' $(FILES_prod) rtl/bcr_eq*.f | grep -o 'rtl/[^ ]*\.sv')
+RTL_LISTED := $(shell sed -e 's://.*::' $(FILES_prod) rtl/bcr_eq*.f rtl/bcr_tr*.f | grep -o 'rtl/[^ ]*\.sv')
 
 VERILATOR_LINT := verilator --lint-only -Wall lint/verilator.vlt
 SLANG_LINT := slang -Wextra -Werror -f lint/slang.f
@@ -33,7 +37,7 @@ endef
 check_listed = missing="$(filter-out $(RTL_LISTED),$(wildcard rtl/*.sv))"; \
 	if [ -n "$$missing" ]; then echo "not in the file lists: $$missing"; status=1; fi;
 
-.PHONY: $(addprefix lint-,$(BUILDS) $(EQ_BUILDS))
+.PHONY: $(addprefix lint-,$(BUILDS) $(EQ_BUILDS) $(TR_BUILDS))
 
 # every build of both blocks is linted before the target fails, as many builds at a time as the
 # process may use cores (nproc follows the CPU affinity), the largest first, each build's output
@@ -42,7 +46,7 @@ LINT_JOBS ?= $(shell nproc)
 
 lint:
 	@$(MAKE) --no-print-directory -k -j $(LINT_JOBS) --output-sync=target LINT_LISTED=done \
-	lint-listed $(addprefix lint-,$(EQ_BUILDS) $(BUILDS))
+	lint-listed $(addprefix lint-,$(EQ_BUILDS) $(TR_BUILDS) $(BUILDS))
 
 .PHONY: lint-listed
 lint-listed:
@@ -54,6 +58,9 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 
 $(addprefix lint-,$(EQ_BUILDS)): lint-%:
 	@status=0; $(if $(LINT_LISTED),,$(check_listed)) $(call lint_build,$*,bcr_eq_top) exit $$status
+
+$(addprefix lint-,$(TR_BUILDS)): lint-%:
+	@status=0; $(if $(LINT_LISTED),,$(check_listed)) $(call lint_build,$*,bcr_tr_top) exit $$status
 
 lint-unit:
 	@test -n "$(UNIT)" || { echo "usage: make lint-unit UNIT=bcr_name [LINT_BUILD=prod]"; exit 2; }
@@ -105,6 +112,7 @@ formal-full:
 elab:
 	$(GATESYN_ELAB) --top bcr_top -f $(FILES_prod)
 	$(GATESYN_ELAB) --top bcr_eq_top -f $(FILES_eq)
+	$(GATESYN_ELAB) --top bcr_tr_top -f $(FILES_tr)
 
 # mutants
 MUTANT_SIM := poppy
