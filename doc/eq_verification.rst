@@ -953,12 +953,16 @@ as in the filter proof.
      - cover
      - 20
      - smtbmc yices
-     - ``make formal``
+     - ``make formal-full``
      - 34
 
 The times were measured by running sby on each task alone while one other
 proof ran, those of short16 and cover16 on a machine loaded with other work.
-sched64_ci took 479 s when run again on that machine with ``a_one_waiting``. The search grows by about 1.15 times with each cycle. A PDR run of
+sched64_ci took 479 s when run again on that machine with ``a_one_waiting``,
+and a run without it was no faster up to cycle 17. cover16 took 76 s in a second
+run, so it is left out of ``make formal``. The covers of a job's end are
+built in cover16 only (``COVER_END``), because no job ends within cover64's
+bound. The search grows by about 1.15 times with each cycle. A PDR run of
 an earlier set-up (16 lanes, a free start of the time base) gave no answer in
 12 minutes, so the proof is bounded. The cover task reaches a job that runs
 while another waits (cycle 7), a drop (cycle 24) and a burst admitted into

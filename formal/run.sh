@@ -30,7 +30,6 @@ ci_runs=(
   ". formal/eq_fir/eq_fir.sby cover4"
   ". formal/eq_sched/eq_sched.sby sched64_ci"
   ". formal/eq_sched/eq_sched.sby cover64"
-  ". formal/eq_sched/eq_sched.sby cover16"
   ". formal/nco/nco_continuity.sby lanes8"
   ". formal/nco/nco_continuity.sby cover8"
   "formal/xcorr xcorr.sby lag_prod"
@@ -54,6 +53,7 @@ full_runs=(
   ". formal/eq_sched/eq_sched.sby sched64"
   ". formal/eq_sched/eq_sched.sby wrap64"
   ". formal/eq_sched/eq_sched.sby short16"
+  ". formal/eq_sched/eq_sched.sby cover16"
   ". formal/eq_tags/eq_tags.sby short16"
   ". formal/eq_tags/eq_tags.sby cover16"
 )

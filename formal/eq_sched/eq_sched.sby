@@ -40,7 +40,7 @@ wrap64: read_slang -D FORMAL -D SYNTHESIS -D BCR_LANES=64 -D BCR_EQ_NTAPS=3 -D B
 # short16 and cover16 take the package with the arithmetic's latencies cut, so that jobs end
 # within the bound
 short: exec -expect-return 0 -- python3 short_pkg.py bcr_eq_pkg.sv bcr_eq_pkg_short.sv
-short: read_slang -D FORMAL -D SYNTHESIS -D BCR_LANES=16 -D BCR_EQ_NTAPS=3 -D BCR_EQ_T_MAX=64 -D BCR_EQ_M_MAX=4 --top bcr_eq_sched_check bcr_pkg.sv bcr_eq_pkg_short.sv bcr_eq_sched_cut.sv eq_sched_sva.sv eq_sched_bind.sv eq_sched_check.sv
+short: read_slang -D FORMAL -D SYNTHESIS -D BCR_LANES=16 -D BCR_EQ_NTAPS=3 -D BCR_EQ_T_MAX=64 -D BCR_EQ_M_MAX=4 --top bcr_eq_sched_check -G COVER_END=1 bcr_pkg.sv bcr_eq_pkg_short.sv bcr_eq_sched_cut.sv eq_sched_sva.sv eq_sched_bind.sv eq_sched_check.sv
 prep -top bcr_eq_sched_check
 # the job length table is read with a shift that gives x out of range, taken as any value
 flatten

@@ -2,7 +2,8 @@ module bcr_eq_sched_check
   import bcr_pkg::*;
   import bcr_eq_pkg::*;
 #(
-    parameter int NOW_START = 0
+    parameter int NOW_START = 0,
+    parameter bit COVER_END = 0
 ) (
     input logic                i_clk,
     input logic                i_rst_n,
@@ -118,10 +119,15 @@ module bcr_eq_sched_check
                   && (u_dut.pending_r & u_dut.eligible_r) != '0);
   c_drop :
   cover property (@(posedge i_clk) started_r && i_rst_n && (u_dut.dropped_r != '0));
-  c_job_end :
-  cover property (@(posedge i_clk) started_r && i_rst_n && job_end);
-  c_end_and_start :
-  cover property (@(posedge i_clk) started_r && i_rst_n && job_end && job_valid);
+
+  // jobs end within the bound of the short tasks only
+  if (COVER_END) begin : g_cover_end
+    c_job_end :
+    cover property (@(posedge i_clk) started_r && i_rst_n && job_end);
+    c_end_and_start :
+    cover property (@(posedge i_clk) started_r && i_rst_n && job_end && job_valid);
+  end
+
   logic [1:0] dropped_hist_r;
 
   always_ff @(posedge i_clk) begin
