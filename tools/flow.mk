@@ -139,10 +139,14 @@ SYNTH_EQ_ENV = $(SYNTH_ENV) SYNTH_TOP='$(SYNTH_EQ_TOP)' SYNTH_FILES='$(SYNTH_EQ_
 	SYNTH_SDC='$(SYNTH_EQ_SDC)' SYNTH_UNITS='$(SYNTH_EQ_UNITS)' SYNTH_BUILT_ONCE='$(SYNTH_EQ_BUILT_ONCE)' \
 	SYNTH_KEEPS='$(SYNTH_EQ_KEEPS)'
 
-.PHONY: synth-cr synth-eq
+SYNTH_TR_ENV = $(SYNTH_ENV) SYNTH_TOP='$(SYNTH_TR_TOP)' SYNTH_FILES='$(SYNTH_TR_FILES)' \
+	SYNTH_SDC='$(SYNTH_TR_SDC)' SYNTH_UNITS='$(SYNTH_TR_UNITS)' SYNTH_BUILT_ONCE='$(SYNTH_TR_BUILT_ONCE)' \
+	SYNTH_KEEPS='$(SYNTH_TR_KEEPS)'
 
-# both blocks, each into its own folder
-synth: synth-cr synth-eq
+.PHONY: synth-cr synth-eq synth-tr
+
+# the three blocks, each into its own folder
+synth: synth-cr synth-eq synth-tr
 
 synth-cr:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 2; }
@@ -157,6 +161,14 @@ synth-eq:
 	$(SYNTH_EQ_ENV) SYNTH_OUT='$(SYNTH_EQ_OUT)' \
 	gatesyn tools/synth.tcl 2> $(SYNTH_EQ_OUT)/synth.log || { tail -n 20 $(SYNTH_EQ_OUT)/synth.log; exit 1; }; \
 	echo "synth-eq: $$(( $$(date +%s) - start )) s"
+
+synth-tr:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 2; }
+	@mkdir -p $(SYNTH_TR_OUT)
+	@start=$$(date +%s); \
+	$(SYNTH_TR_ENV) SYNTH_OUT='$(SYNTH_TR_OUT)' \
+	gatesyn tools/synth.tcl 2> $(SYNTH_TR_OUT)/synth.log || { tail -n 20 $(SYNTH_TR_OUT)/synth.log; exit 1; }; \
+	echo "synth-tr: $$(( $$(date +%s) - start )) s"
 
 # gate-level simulation, settings in dv/gate/gate.mk: the build synthesized with the settings
 # above, its modules renamed, and one top-level test run on it from X with +x_checks
