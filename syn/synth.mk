@@ -27,6 +27,22 @@ SYNTH_EQ_BUILT_ONCE := bcr_eq_fir_lane
 # apart here, as they are in a layout.
 SYNTH_EQ_KEEPS := honour
 
+# Bursa-TR, with the corner, libraries and margin below
+SYNTH_TR_TOP := bcr_tr_top
+SYNTH_TR_FILES := rtl/bcr_tr.f
+SYNTH_TR_SDC := syn/bcr_tr_top.sdc
+SYNTH_TR_OUT := build/synth_tr
+
+SYNTH_TR_UNITS := bcr_tr_ingress bcr_tr_detect bcr_tr_timing bcr_tr_interp bcr_tr_egress bcr_tr_regs
+
+# modules whose instances are all alike: the 64 interpolator lanes, and the detector's
+# 128 metric squarers and 256 correlation trees
+SYNTH_TR_BUILT_ONCE := bcr_tr_interp_lane bcr_tr_detect_square bcr_tr_detect_sum
+
+# The tap copies of the interpolator (u_coef.copy_r) exist to cut the fan-out into the
+# lanes, so they stay apart.
+SYNTH_TR_KEEPS := honour
+
 # slow corner, regular threshold cells
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_CELL_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,\
