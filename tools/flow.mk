@@ -98,6 +98,18 @@ test-long:
 test-verilator:
 	python3 tools/run_tests.py --sim verilator --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) --build $(TEST_VERILATOR_BUILD) $(or $(TESTS),$(foreach later,$(VERILATOR_LATER),'$(later)'))
 
+# outside CI: the Bursa-TR detection and timing accuracy targets, in seeded parts of the
+# production build in the team simulator, which dv/tr/targets/trsum.py adds into the figures; the
+# sum fails on a missing part even where the runner already has
+TR_TARGETS_BUILD ?= build/tr-targets
+TR_TARGETS_TIMEOUT ?= 3600
+
+.PHONY: tr-targets
+
+tr-targets:
+	python3 tools/run_tests.py --long --sim poppy --timeout $(TR_TARGETS_TIMEOUT) --build $(TR_TARGETS_BUILD) tr/targets; \
+	status=$$?; python3 dv/tr/targets/trsum.py $(TR_TARGETS_BUILD)/poppy/tr/targets && exit $$status
+
 # coverage of rtl/ and the cover points from the coverage.dat of every Verilator test
 coverage:
 	python3 dv/coverage/report.py --data $(TEST_BUILD)/verilator --min 90
