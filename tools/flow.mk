@@ -220,5 +220,41 @@ gate-sim:
 	grep -E '^(PASS|FAIL|ERROR) ' $(GATE_RUN)/test.log | head -n 20; \
 	test $$status -eq 0 && grep -q '^PASS gate_$(GATE_TEST) ' $(GATE_RUN)/test.log
 
+# the same for Bursa-EQ: the build of make synth-eq, renamed, and one of its top-level tests from X
+.PHONY: gate-eq gate-eq-sim
+
+gate-eq:
+	@test -n "$(FLOW_HOME)" || { echo "gate-eq: FLOW_HOME is not set"; exit 2; }
+	@rm -rf $(GATE_EQ_OUT) && mkdir -p $(GATE_EQ_OUT)/synth
+	@start=$$(date +%s); \
+	$(SYNTH_EQ_ENV) SYNTH_OUT='$(GATE_EQ_OUT)/synth' SYNTH_DEFINES='$(GATE_EQ_DEFINES)' SYNTH_TIMING=report \
+	gatesyn tools/synth.tcl > $(GATE_EQ_OUT)/synth/synth.out 2> $(GATE_EQ_OUT)/synth/synth.log \
+	|| { tail -n 20 $(GATE_EQ_OUT)/synth/synth.out $(GATE_EQ_OUT)/synth/synth.log; exit 1; }; \
+	echo "gate-eq: synthesis took $$(( $$(date +%s) - start )) s"
+	python3 dv/gate/rename.py --suffix $(GATE_SUFFIX) $(GATE_EQ_OUT)/synth/bcr_eq_top.v $(GATE_EQ_NETLIST)
+	@$(MAKE) --no-print-directory gate-eq-sim
+
+# the simulation alone, of GATE_EQ_NETLIST
+gate-eq-sim:
+	@test -n "$(FLOW_HOME)" || { echo "gate-eq: FLOW_HOME is not set"; exit 2; }
+	@test -f $(GATE_EQ_NETLIST) || { echo "gate-eq: no netlist $(GATE_EQ_NETLIST), run make gate-eq"; exit 2; }
+	@test $(words $(filter-out %/empty.v,$(GATE_CELL_MODELS))) -gt 0 \
+	|| { echo "gate-eq: no cell models in $(ASAP7_MODEL_DIR)"; exit 2; }
+	@for model in $(GATE_CELL_MODELS); do test -f $$model || { echo "gate-eq: no $$model"; exit 2; }; done
+	@rm -rf $(GATE_EQ_RUN) && mkdir -p $(GATE_EQ_RUN)
+	@line=$$(awk -F'|' '{ name = $$1; gsub(/ /, "", name) } name == "$(GATE_EQ_TEST)" { print $$3 }' $(GATE_EQ_TESTS)); \
+	test -n "$$line" || { echo "gate-eq: no test $(GATE_EQ_TEST) in $(GATE_EQ_TESTS)"; exit 2; }; \
+	BUILD=$(GATE_EQ_RUN) sh -c "$$line" > $(GATE_EQ_RUN)/vectors.log 2>&1 \
+	|| { cat $(GATE_EQ_RUN)/vectors.log; echo "gate-eq: the vectors of $(GATE_EQ_TEST) were not written"; exit 1; }
+	@start=$$(date +%s); \
+	poppy sim -nospecify --timescale 1ns/1ps $(addprefix +define+,$(GATE_EQ_DEFINES)) -f dv/gate/sim_eq.f $(GATE_CELL_MODELS) $(GATE_EQ_NETLIST) \
+		--top tb --seed 1 --cache $(GATE_EQ_RUN)/cache \
+		+name=gate_eq_$(GATE_EQ_TEST) +build=$(GATE_EQ_RUN) +x_checks $(GATE_ARGS) > $(GATE_EQ_RUN)/test.log 2>&1; \
+	status=$$?; \
+	echo "gate-eq: simulation took $$(( $$(date +%s) - start )) s, log $(GATE_EQ_RUN)/test.log"; \
+	grep -E '^(PASS|FAIL|ERROR|gate:) ' $(GATE_EQ_RUN)/test.log | head -n 20; \
+	test $$status -eq 0 && grep -q '^PASS gate_eq_$(GATE_EQ_TEST) ' $(GATE_EQ_RUN)/test.log \
+	&& grep -q '^gate: control outputs known in [1-9][0-9]* cycles after reset, unknown in 0$$' $(GATE_EQ_RUN)/test.log
+
 # unit by unit layout
 include tools/pnr.mk
