@@ -16,3 +16,13 @@ GATE_RUN ?= $(GATE_OUT)/$(GATE_TEST)
 
 # more plusargs for the testbench, such as +max_errors=N
 GATE_ARGS ?=
+
+# Bursa-EQ: the build of make synth-eq, and the same test layout. For the 16-lane build, set
+# GATE_EQ_DEFINES to BCR_LANES=16 and GATE_EQ_TESTS to dv/eq/top_l16/tests.txt.
+GATE_EQ_DEFINES :=
+GATE_EQ_TESTS := dv/eq/top/tests.txt
+GATE_EQ_TEST := smoke
+GATE_EQ_OUT := build/gate_eq
+
+GATE_EQ_NETLIST ?= $(GATE_EQ_OUT)/netlist.v
+GATE_EQ_RUN ?= $(GATE_EQ_OUT)/$(GATE_EQ_TEST)

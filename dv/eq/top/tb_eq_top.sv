@@ -1,3 +1,8 @@
+// The gate-level simulation defines TB_DUT as the module that holds the netlist.
+`ifndef TB_DUT
+`define TB_DUT bcr_eq_top
+`endif
+
 module tb;
   import bcr_pkg::*;
   import bcr_eq_pkg::*;
@@ -40,7 +45,7 @@ module tb;
   logic pslverr;
   logic irq;
 
-  bcr_eq_top u_dut (
+  `TB_DUT u_dut (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
       .i_s_tvalid (s_tvalid),
