@@ -76,11 +76,17 @@ BUILD_TIMEOUT ?= 2400
 # loaded machine
 TEST_TIMEOUT ?= 900
 
+# Bursa-TR is measured for coverage in its 16-lane build, so CI leaves the Verilator runs of its
+# other builds, the production ones included, to make test-verilator
+TR_VERILATOR_LATER := tr/top tr/top_w32 tr/top_d32 tr/unit/*/d32 tr/unit/ingress/[!l]* \
+	tr/unit/egress/[!l]* tr/unit/regs/[!l]* tr/unit/interp/[!l]* tr/unit/timing/[!l]*
+
 # the test folders whose Verilator runs make test (and so CI) leaves to make test-verilator, for
 # the time their builds take on a small machine: the chain and every build of a unit or top level
 # other than the production one. make test runs their tests in the team simulator.
 VERILATOR_LATER := chain top_* eq/top_* unit/*/l16 unit/*/m4 unit/*/m64 unit/*/n256 \
-	eq/unit/*/k3 eq/unit/*/k15 eq/unit/*/l16 eq/unit/*/m4
+	eq/unit/*/k3 eq/unit/*/k15 eq/unit/*/l16 eq/unit/*/m4 $(TR_VERILATOR_LATER)
+
 
 test:
 	python3 tools/run_tests.py --sim $(SIM) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) --build $(TEST_BUILD) $(if $(filter 1,$(COVERAGE)),--coverage) $(if $(TESTS),,$(foreach later,$(VERILATOR_LATER),--skip 'verilator:$(later)')) $(TESTS)
