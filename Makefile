@@ -22,6 +22,11 @@ ci: lint header model test elab coverage formal mutants
 header:
 	python3 dv/regs/check_header.py
 	python3 dv/regs/check_eq_header.py
+	mkdir -p build/model
+	python3 dv/regs/gen_tr_header.py --out build/model/bcr_tr_regs.h
+	cmp build/model/bcr_tr_regs.h include/bcr_tr_regs.h
+	printf '#include "bcr_tr_regs.h"\nint main(void) { return (int)(BCR_TR_PATTERN(1) & 0u); }\n' > build/model/tr_header.c
+	cc -std=c99 -Wall -Werror -Iinclude build/model/tr_header.c -o build/model/tr_header
 
 # the reference models of both blocks against their checks, and the generated
 # sine table against its generator
