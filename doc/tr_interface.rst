@@ -381,7 +381,9 @@ taken before the last reset.
 Registers
 ---------
 
-The APB4 port has no wait states. A write with ``i_pstrb`` other than
+The APB4 port has no wait states. The C header ``include/bcr_tr_regs.h`` is
+generated from the table below by ``dv/regs/gen_tr_header.py``, and ``make
+header`` checks that it is current. A write with ``i_pstrb`` other than
 ``4'hf``, to a read-only register, to an unmapped or unaligned address, of an
 illegal value or with a reserved bit set returns ``o_pslverr`` and changes
 nothing. A read of an unmapped or unaligned address returns zero with
