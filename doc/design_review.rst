@@ -253,3 +253,114 @@ blocks.
        needed, and the assertions ``a_r_in_time`` and ``a_p_in_time`` of
        bcr_eq_cov fail in the first cycle past each bound.
      - every eq/unit/cov and eq/top test
+
+Bursa-TR
+--------
+
+The Bursa-TR plan was reviewed in the same way before its design began. Its
+rows use the test names of ``dv/tr``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - TR-DR-01
+     - A burst whose first symbol centre lies 0.3 sample after an input beat
+       boundary. Lane 0's taps reach three samples into the beat before and
+       the last lane's into the beat after, so 64 symbols with 8 taps need
+       134 samples and a shifter over two beats fails at 5 of 128 alignments.
+     - serious
+     - The interpolator's window holds three consecutive input beats, and
+       the output beat leaves with the newest of them, chosen per burst from
+       m0 so that the drift and the taps stay inside the window.
+     - tr/top/alignment, tr/top_l16/alignment, tr/unit/interp/sweep_reset,
+       tr/unit/interp/l16 (every shift)
+   * - TR-DR-02
+     - W = 32 and L = 64 at the closest grant spacing. A burst is decided
+       while the one before is still in the delay line, and a single set of
+       per-burst state is overwritten, so a burst is resampled and scaled
+       with the next burst's values.
+     - serious
+     - Timing hands a descriptor queue and a per-beat phase queue to the
+       interpolator, sized in ``bcr_tr_pkg`` from the fixed delay, with
+       overflow and underflow assertions. The gain travels in the
+       descriptor and scales each beat's eight taps.
+     - tr/top/closest, tr/top_l16/closest, tr/unit/timing/l16,
+       tr/unit/interp/l16
+   * - TR-DR-03
+     - A 200-beat burst. Its one record left with the first beat, but the
+       drift at the end and the drift-limit flag exist only after the last.
+     - serious
+     - A start record leaves with the first beat and an end record, with the
+       drift and the limit flag, with the last.
+     - tr/top/long_burst, tr/top_l16/long_burst, tr/top_l16/drift_limit
+   * - TR-DR-04
+     - 6 dB bursts at -12 dB and at 0 dB of nominal with Z rounded to 4 bits
+       at a fixed scale. The weak burst rounds to zeros or the strong one
+       clips, and both are missed.
+     - serious
+     - Z keeps 12 bits with its LSB at 2^9, set for the weakest level, and
+       saturates only on clipped full-scale samples. The detection tests run
+       at both level ends.
+     - tr/top/levels, tr/top_l16/levels, tr/top_l16/clipped,
+       tr/unit/detect/l16/levels_1
+   * - TR-DR-05
+     - 6 dB with 15 ps of DGD and equal power in both principal states. The
+       trace tone falls to 0.12 of its size and the start symbol taken
+       nearest the peak is wrong in 1.5 to 3% of bursts.
+     - serious
+     - The detector interpolates a fine position from the metric at the peak
+       and its neighbours. The timing unit forms the 2x2 tone matrix and
+       takes the phase from the trace where it is strong, from the
+       determinant where it fades, with the fine position settling the
+       determinant's half-symbol ambiguity and giving the phase when the
+       tone is weak.
+     - tr/top/dgd15, tr/top_l16/dgd15, tr/unit/timing/l16 (trace,
+       determinant and weak beats)
+   * - TR-DR-06
+     - D = 64 at 6 dB with 340 ps/nm. The threshold that keeps noise windows
+       under one detection in 1,000 sits at a ratio of about 0.45, above such
+       a burst at a quarter-symbol offset (0.43).
+     - serious
+     - Production D is 128, and THR resets to a ratio of 0.342.
+     - tr/top/disp340, tr/top_l16/disp340; the detection rate itself is a
+       target of its own (Bursa-TR verification, Targets)
+   * - TR-DR-07
+     - The 16-lane build with D = 32. A candidate needs samples 62 past it,
+       two beats ahead, not one.
+     - minor
+     - The look-ahead is ceil((2D - 2) / (2 LANES)) beats, checked at
+       elaboration in bcr_tr_top and bcr_tr_detect.
+     - every tr/top_l16 test, tr/unit/detect/l16
+   * - TR-DR-08
+     - A pattern write between a window's first beat and its threshold test.
+       The window correlates against the old pattern and compares with the
+       new threshold.
+     - minor
+     - Pattern, threshold, level and H are captured for each window at its
+       span's first beat and carried with it. The pattern registers are a
+       buffer committed in one cycle.
+     - tr/top/settings_write, tr/top_l16/settings_write, tr/unit/regs
+   * - TR-DR-09
+     - Samples outside spans dropped before the delay line. The
+       interpolator's edge taps read zeros or unwritten words after reset.
+     - minor
+     - Every input beat is written to the delay line and samples outside
+       bursts are dropped at the output. A grant must arrive two beats before
+       its span, so no output reads a beat from before a reset.
+     - tr/top/reset_mid, tr/top_l16/reset_mid, tr/top_l16/rand_init,
+       tr/unit/ingress
+   * - TR-DR-10
+     - Plan arithmetic. A window of +-128 symbols at half-symbol steps holds
+       513 candidates, not 257, and H had no upper bound against the fixed
+       delay.
+     - minor
+     - 4W + 1 candidates a window, and H from 1 to 8 within the pipeline
+       budget of ``bcr_tr_pkg``.
+     - tr/top/window_edges, tr/unit/detect/l16/edges_1, tr/unit/regs
+       (SMOOTH range)
