@@ -37,6 +37,13 @@ ci_runs=(
   "formal/xcorr xcorr.sby energy_prod"
   "formal/xcorr xcorr.sby energy_small"
   "formal/xcorr xcorr.sby csa"
+  ". formal/tr_ingress/tr_ingress.sby grants8_ci"
+  ". formal/tr_ingress/tr_ingress.sby line8_ci"
+  ". formal/tr_ingress/tr_ingress.sby identity"
+  ". formal/tr_ingress/tr_ingress.sby cover8"
+  ". formal/tr_burst/tr_burst.sby bmc8_ci"
+  ". formal/tr_burst/tr_burst.sby beats8"
+  ". formal/tr_burst/tr_burst.sby cover8"
 )
 
 # too slow for every CI run
@@ -56,6 +63,8 @@ full_runs=(
   ". formal/eq_sched/eq_sched.sby cover16"
   ". formal/eq_tags/eq_tags.sby short16"
   ". formal/eq_tags/eq_tags.sby cover16"
+  ". formal/tr_ingress/tr_ingress.sby grants8"
+  ". formal/tr_burst/tr_burst.sby bmc8"
 )
 case $set_name in
   ci) runs=("${ci_runs[@]}") ;;

@@ -5,3 +5,5 @@ rtl/bcr_delay_line.sv
 -f rtl/bcr_tr_ingress.f
 -f dv/models/models.f
 dv/tr/unit/ingress/tb.sv
+formal/tr_ingress/tr_ingress_sva.sv
+formal/tr_ingress/tr_ingress_bind.sv

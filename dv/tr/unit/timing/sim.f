@@ -4,3 +4,5 @@ rtl/bcr_tr_coef_pkg.sv
 rtl/bcr_cordic.sv
 -f rtl/bcr_tr_timing.f
 dv/tr/unit/timing/tb.sv
+formal/tr_drift/tr_timing_sva.sv
+formal/tr_drift/tr_timing_bind.sv

@@ -1,0 +1,106 @@
+module bcr_tr_ingress_check
+  import bcr_pkg::*;
+  import bcr_tr_pkg::*;
+#(
+    parameter bit LINE = 1'b1,
+    parameter bit ONE_RESET = 1'b0
+) (
+    input logic      i_clk,
+    input logic      i_rst_n,
+    input logic      i_s_tvalid,
+    input tr_beat_t  i_s_tdata,
+    input logic      i_g_tvalid,
+    input tr_grant_t i_g_tdata,
+    input logic      i_pick
+);
+
+  logic                         g_tready;
+  logic     [      TR_TS_W-1:0] now;
+  logic                         beat_valid;
+  tr_beat_t                     beat;
+  logic     [TR_BEAT_IDX_W-1:0] beat_idx;
+  logic                         win_start;
+  tr_win_t                      win;
+  logic                         dl_valid;
+  tr_beat_t                     dl_beat;
+  logic     [TR_BEAT_IDX_W-1:0] dl_idx;
+  tr_events_t                   events;
+
+  bcr_tr_ingress u_dut (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_s_tvalid  (i_s_tvalid),
+      .i_s_tdata   (i_s_tdata),
+      .i_g_tvalid  (i_g_tvalid),
+      .i_g_tdata   (i_g_tdata),
+      .o_g_tready  (g_tready),
+      .o_now       (now),
+      .o_beat_valid(beat_valid),
+      .o_beat      (beat),
+      .o_beat_idx  (beat_idx),
+      .o_win_start (win_start),
+      .o_win       (win),
+      .o_dl_valid  (dl_valid),
+      .o_dl_beat   (dl_beat),
+      .o_dl_idx    (dl_idx),
+      .o_events    (events)
+  );
+
+  bcr_tr_ingress_sva #(
+      .LINE(LINE)
+  ) u_sva (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_s_tvalid  (i_s_tvalid),
+      .i_s_tdata   (i_s_tdata),
+      .i_g_tvalid  (i_g_tvalid),
+      .i_g_tdata   (i_g_tdata),
+      .i_pick      (i_pick),
+      .o_g_tready  (g_tready),
+      .o_now       (now),
+      .o_beat_valid(beat_valid),
+      .o_beat      (beat),
+      .o_beat_idx  (beat_idx),
+      .o_win_start (win_start),
+      .o_win       (win),
+      .o_dl_valid  (dl_valid),
+      .o_dl_beat   (dl_beat),
+      .o_dl_idx    (dl_idx),
+      .o_events    (events)
+  );
+
+  // the proof starts in reset
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  // The line's proof takes no grants, because the grant model would only slow its deep bound, and
+  // its short task keeps one reset, so that every address of the line is known at each step.
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end
+    if (LINE) begin
+      assume (!i_g_tvalid);
+    end
+    if (ONE_RESET && started_r) begin
+      assume (i_rst_n);
+    end
+  end
+
+  // reachability
+  c_second_window :
+  cover property (@(posedge i_clk) started_r && win_start && (win.seq == 1));
+  c_refusals :
+  cover property (@(posedge i_clk) started_r && events.late && events.gap);
+  c_overlap :
+  cover property (@(posedge i_clk) started_r && events.overlap);
+  c_order :
+  cover property (@(posedge i_clk) started_r && events.order);
+  c_full :
+  cover property (@(posedge i_clk) started_r && i_rst_n && i_g_tvalid && !g_tready
+                  && beat_valid);
+
+endmodule
