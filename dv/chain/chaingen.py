@@ -88,35 +88,53 @@ def make_burst(channel, training, word, data, offset):
     return eq_channel.quantize(x), np.stack([sx, sy]), draw
 
 
+class EqSetup:
+    """equalizer accesses from cycle 0: settings and training bank 0 first, final reads later"""
+
+    def __init__(self, p_eq, rng):
+        self.p_eq = p_eq
+        self.apb = []
+        self.cycle = 0
+        self.access(0, EQ_ADDR["ID"])
+        self.access(0, EQ_ADDR["PARAMS"])
+        self.access(1, EQ_ADDR["TRAIN"], T | (EQ_M << 16))
+        self.access(1, EQ_ADDR["AMP"], AMP)
+        self.access(1, EQ_ADDR["LAMBDA"], LAMBDA)
+        self.access(1, EQ_ADDR["THR"], EQ_THR)
+        self.access(1, EQ_ADDR["BANK"], 0)
+        self.training = eq_channel.training_nibbles(rng, p_eq.t_max)
+        for word in range(p_eq.train_words):
+            value = sum(int(self.training[8 * word + s]) << (4 * s) for s in range(8))
+            self.access(1, EQ_ADDR["TRAIN_MEM"] + 4 * word, value)
+        self.access(0, EQ_ADDR["TRAIN"])
+        self.first_start = self.cycle + 2
+
+    def access(self, write, addr, data=0):
+        self.apb.append(eqmodel.Access(self.cycle, int(write), addr, data & 0xFFFFFFFF))
+        self.cycle += 2
+
+    def final_reads(self, last_start):
+        """counters and STATUS once every set is chosen"""
+        self.cycle = max(self.cycle, last_start + self.p_eq.eq_delay_limit + 16)
+        for index in range(EQ_COUNTERS):
+            self.access(0, EQ_ADDR["COUNTERS"] + 4 * index)
+        self.access(0, EQ_ADDR["STATUS"])
+
+
+def solo_cycles(p_eq, p_cr, lanes):
+    """burst spacing at which both blocks find their engines idle at every burst"""
+    solo = T // lanes + p_eq.eligible_lat + p_eq.acq_cycles(T, EQ_M) + 2
+    return max(solo, p_cr.job_cycles(N, CR_M) + 16)
+
+
 def build(seed, lanes, out):
     p_eq = EqParams(lanes=lanes)
     p_cr = Params(lanes=lanes)
     assert p_cr.lanes == lanes and p_eq.beat_w == p_cr.beat_w and p_eq.tuser_in_w == p_cr.tuser_in_w
     channel = eq_channel.Channel(seed, "chain")
     rng = channel.rng
-
-    # equalizer set-up: settings and training bank 0
-    eq_apb = []
-    cycle = 0
-
-    def eq_access(write, addr, data=0):
-        nonlocal cycle
-        eq_apb.append(eqmodel.Access(cycle, int(write), addr, data & 0xFFFFFFFF))
-        cycle += 2
-
-    eq_access(0, EQ_ADDR["ID"])
-    eq_access(0, EQ_ADDR["PARAMS"])
-    eq_access(1, EQ_ADDR["TRAIN"], T | (EQ_M << 16))
-    eq_access(1, EQ_ADDR["AMP"], AMP)
-    eq_access(1, EQ_ADDR["LAMBDA"], LAMBDA)
-    eq_access(1, EQ_ADDR["THR"], EQ_THR)
-    eq_access(1, EQ_ADDR["BANK"], 0)
-    training = eq_channel.training_nibbles(rng, p_eq.t_max)
-    for word in range(p_eq.train_words):
-        value = sum(int(training[8 * word + s]) << (4 * s) for s in range(8))
-        eq_access(1, EQ_ADDR["TRAIN_MEM"] + 4 * word, value)
-    eq_access(0, EQ_ADDR["TRAIN"])
-    first_start = cycle + 2
+    eq = EqSetup(p_eq, rng)
+    training = eq.training
 
     # bursts one acquisition apart, offsets spread over the range and shuffled
     word = random_word(rng)
@@ -124,12 +142,10 @@ def build(seed, lanes, out):
                                            -OFFSET_MAX + (k + 1) * 2 * OFFSET_MAX / BURSTS)
                                for k in range(BURSTS)])
     sources = rng.permutation(SOURCES)
-    # far enough apart that both blocks find their engines idle at every burst
-    solo = T // lanes + p_eq.eligible_lat + p_eq.acq_cycles(T, EQ_M) + 2
-    solo = max(solo, p_cr.job_cycles(N, CR_M) + 16)
+    solo = solo_cycles(p_eq, p_cr, lanes)
     stim = eqmodel.Stim.idle(1)
     truth = []
-    start = first_start
+    start = eq.first_start
     for index in range(BURSTS):
         data = int(rng.integers(384, 1024))
         x, sent, draw = make_burst(channel, training[:T], word, data, offsets[index])
@@ -149,12 +165,18 @@ def build(seed, lanes, out):
                           offset=draw.offset, start=start))
         start += max(solo, beats + 3) + int(rng.integers(0, 24))
 
-    # equalizer final reads once every set is chosen
-    cycle = max(cycle, start + p_eq.eq_delay_limit + 16)
-    for index in range(EQ_COUNTERS):
-        eq_access(0, EQ_ADDR["COUNTERS"] + 4 * index)
-    eq_access(0, EQ_ADDR["STATUS"])
-    eq_model = eqmodel.write_vectors(p_eq, stim, eq_apb, os.path.join(out, "eq"))
+    eq.final_reads(start)
+    eq_model = eqmodel.write_vectors(p_eq, stim, eq.apb, os.path.join(out, "eq"))
+    header = f"chain seed {seed}: {BURSTS} bursts at {SNR_DB} dB, T {T}, N {N}, S {SYNC_OFFSET}"
+    report = carrier_recovery(seed, p_eq, p_cr, eq_model, truth, word, out, header)
+    print("\n".join(report))
+
+
+def carrier_recovery(seed, p_eq, p_cr, eq_model, truth, word, out, header, cycles_min=0):
+    """the carrier recovery's vectors from the equalizer model's output, cycles.txt, summary.txt;
+    truth holds per burst src, count, sent, step, offset and start (its first equalizer input
+    cycle)"""
+    lanes = p_cr.lanes
 
     # carrier recovery input: the equalizer's expected output, cycle for cycle
     sc = Scenario(p_cr, seed, "chain")
@@ -213,7 +235,7 @@ def build(seed, lanes, out):
                          f"{op.data:08x} {op.pslverr} {expected}\n")
 
     bursts = [b for b in cr_model.bursts]
-    if len(bursts) != BURSTS or [b.src for b in bursts] != [t["src"] for t in truth]:
+    if len(bursts) != len(truth) or [b.src for b in bursts] != [t["src"] for t in truth]:
         raise RuntimeError("the carrier recovery model does not see the bursts that were sent")
     user_digits = p_cr.tuser_out_w // 4
     lines, burst_lines, figures = [], [], []
@@ -248,12 +270,11 @@ def build(seed, lanes, out):
     with open(os.path.join(cr_dir, "bursts.txt"), "w") as handle:
         handle.write("\n".join(burst_lines) + "\n")
 
-    run = max(eq_model.cycle_count(), at + 16, outputs_end + 16)
+    run = max(eq_model.cycle_count(), at + 16, outputs_end + 16, cycles_min)
     with open(os.path.join(out, "cycles.txt"), "w") as handle:
         handle.write(f"{run}\n")
 
-    report = [f"chain seed {seed}: {BURSTS} bursts at {SNR_DB} dB, T {T}, N {N}, S {SYNC_OFFSET}, "
-              f"{run} cycles"]
+    report = [f"{header}, {run} cycles"]
     for burst, t, est_mhz, error, wrong, scored in figures:
         eq_burst = next(b for b in eq_model.bursts if b.t0 == t["start"])
         report.append(f"model seq {burst.seq} src {burst.src}: equalizer {eqmodel.KIND_NAMES[eq_burst.kind]} "
@@ -268,7 +289,7 @@ def build(seed, lanes, out):
                   f"{sum(f[5] for f in figures)} symbols")
     with open(os.path.join(out, "summary.txt"), "w") as handle:
         handle.write("\n".join(report) + "\n")
-    print("\n".join(report))
+    return report
 
 
 def main():

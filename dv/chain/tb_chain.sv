@@ -15,11 +15,33 @@ module tb;
   logic clk = 0;
   logic rst_n = 0;
 
+`ifdef BCR_CHAIN_TR
+  localparam bit TR_HEAD = 1;
+`else
+  localparam bit TR_HEAD = 0;
+`endif
+
   // equalizer input
+`ifdef BCR_CHAIN_TR
+  logic eq_tvalid;
+  logic [BEAT_W-1:0] eq_tdata;
+  logic [TUSER_IN_W-1:0] eq_tuser;
+  logic eq_tlast;
+
+  tb_tr_stage u_tr (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .o_m_tvalid(eq_tvalid),
+      .o_m_tdata (eq_tdata),
+      .o_m_tuser (eq_tuser),
+      .o_m_tlast (eq_tlast)
+  );
+`else
   logic eq_tvalid = 0;
   logic [BEAT_W-1:0] eq_tdata = '0;
   logic [TUSER_IN_W-1:0] eq_tuser = '0;
   logic eq_tlast = 0;
+`endif
 
   // equalizer output, the carrier recovery input
   logic link_tvalid;
@@ -247,6 +269,16 @@ module tb;
   function automatic void drive_stim();
     string words[$];
     tb_eq_pkg::stim_t stim;
+`ifdef BCR_CHAIN_TR
+    // the timing recovery's stimulus holds the reset of all three blocks, which the other two
+    // models take as the cycles before 0
+    bit level;
+    level = u_tr.drive(cycle + RESET_CYCLES);
+    if (level != (cycle >= 0)) begin
+      setup_fail($sformatf("tr/stim.txt: reset %b in cycle %0d", level, cycle));
+    end
+    rst_n <= level;
+`else
     if (cycle < 0) begin
       rst_n <= 1'b0;
       return;
@@ -270,6 +302,7 @@ module tb;
     eq_tlast <= stim.last;
     eq_tuser <= stim.user;
     eq_tdata <= stim.data;
+`endif
   endfunction
 
   function automatic int symbol_diffs(input logic [BEAT_W-1:0] got, input logic [BEAT_W-1:0] want,
@@ -451,6 +484,9 @@ module tb;
   endfunction
 
   function automatic void edge_work();
+`ifdef BCR_CHAIN_TR
+    u_tr.check(cycle + RESET_CYCLES);
+`endif
     if (cycle >= 0) begin
       check_eq_out();
       check_eq_rec();
@@ -463,6 +499,9 @@ module tb;
   endfunction
 
   function automatic void leftovers();
+`ifdef BCR_CHAIN_TR
+    u_tr.leftovers();
+`endif
     if (eq_out_file.more) begin
       tb_eq_pkg::error($sformatf("eq/exp_out.txt line %0d (cycle %0d) never reached", eq_out_file.line,
                                  eq_out_file.cycle));
@@ -486,6 +525,31 @@ module tb;
     end
   endfunction
 
+  // the timing recovery's tallies, zero without it
+  function automatic int tr_errors();
+`ifdef BCR_CHAIN_TR
+    return u_tr.errors;
+`else
+    return 0;
+`endif
+  endfunction
+
+  function automatic int tr_checks();
+`ifdef BCR_CHAIN_TR
+    return u_tr.checks;
+`else
+    return 0;
+`endif
+  endfunction
+
+  function automatic string tr_first_error();
+`ifdef BCR_CHAIN_TR
+    return u_tr.first_error;
+`else
+    return "";
+`endif
+  endfunction
+
   initial begin : watchdog
     wait (cycles > 0);
     repeat (RESET_CYCLES + cycles + TAIL) @(posedge clk);
@@ -506,7 +570,11 @@ module tb;
     read_cycles();
     read_bursts();
     read_apb();
+`ifdef BCR_CHAIN_TR
+    u_tr.setup(name, build);
+`else
     stim_fd = open_read("eq/stim.txt");
+`endif
     eq_out_file = new(name, build, "eq/exp_out.txt");
     eq_rec_file = new(name, build, "eq/exp_rec.txt");
     cr_out_fd = open_read("cr/exp_out.txt");
@@ -520,15 +588,19 @@ module tb;
     while (!stopped && cycle < cycles) begin
       @(posedge clk);
       edge_work();
-      if (tb_pkg::errors + tb_eq_pkg::errors >= tb_pkg::max_errors) begin
+      if (tb_pkg::errors + tb_eq_pkg::errors + tr_errors() >= tb_pkg::max_errors) begin
         $display("stopped at cycle %0d after %0d errors", cycle,
-                 tb_pkg::errors + tb_eq_pkg::errors);
+                 tb_pkg::errors + tb_eq_pkg::errors + tr_errors());
         stopped = 1;
       end
     end
     @(posedge clk);
     if (!stopped) leftovers();
 
+`ifdef BCR_CHAIN_TR
+    $display("tb: timing recovery %0d beats, %0d records, %0d apb accesses, %0d errors",
+             u_tr.out_count, u_tr.rec_count, u_tr.apb_count, u_tr.errors);
+`endif
     $display("tb: equalizer %0d beats, %0d records, %0d apb accesses, %0d errors", eq_out_count,
              eq_rec_count, eq_apb_count, tb_eq_pkg::errors);
     $display("tb: carrier recovery %0d beats, %0d bursts, %0d apb accesses, %0d errors",
@@ -542,17 +614,19 @@ module tb;
     $display("FIGURE %s symbol errors after sync %0d of %0d symbols", name, errors_total,
              symbols_total);
 
-    errors = tb_pkg::errors + tb_eq_pkg::errors;
-    checks = tb_pkg::checks + tb_eq_pkg::checks;
-    if (errors == 0 && tb_eq_pkg::checks > 0 && tb_pkg::checks > 0) begin
+    errors = tb_pkg::errors + tb_eq_pkg::errors + tr_errors();
+    checks = tb_pkg::checks + tb_eq_pkg::checks + tr_checks();
+    if (errors == 0 && tb_eq_pkg::checks > 0 && tb_pkg::checks > 0 && (!TR_HEAD || tr_checks() > 0))
+    begin
       $display("PASS %s checks=%0d", name, checks);
       $finish;
     end else begin
       if (errors == 0) begin
-        $display("FAIL %s a block was not compared (equalizer %0d, carrier recovery %0d checks)",
-                 name, tb_eq_pkg::checks, tb_pkg::checks);
+        $display("FAIL %s a block was not compared (timing recovery %0d, equalizer %0d, carrier recovery %0d checks)",
+                 name, tr_checks(), tb_eq_pkg::checks, tb_pkg::checks);
       end else begin
         $display("FAIL %s errors=%0d checks=%0d first: %s", name, errors, checks,
+                 (tr_errors() > 0) ? tr_first_error() :
                  (tb_eq_pkg::errors > 0) ? tb_eq_pkg::first_error : tb_pkg::first_error);
       end
       $fatal(1, "test failed");
