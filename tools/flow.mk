@@ -84,7 +84,7 @@ TR_VERILATOR_LATER := tr/top tr/top_w32 tr/top_d32 tr/unit/*/d32 tr/unit/ingress
 # the test folders whose Verilator runs make test (and so CI) leaves to make test-verilator, for
 # the time their builds take on a small machine: the chain and every build of a unit or top level
 # other than the production one. make test runs their tests in the team simulator.
-VERILATOR_LATER := chain top_* eq/top_* unit/*/l16 unit/*/m4 unit/*/m64 unit/*/n256 \
+VERILATOR_LATER := chain chain3 top_* eq/top_* unit/*/l16 unit/*/m4 unit/*/m64 unit/*/n256 \
 	eq/unit/*/k3 eq/unit/*/k15 eq/unit/*/l16 eq/unit/*/m4 $(TR_VERILATOR_LATER)
 
 
@@ -115,6 +115,16 @@ TR_TARGETS_TIMEOUT ?= 3600
 tr-targets:
 	python3 tools/run_tests.py --long --sim poppy --timeout $(TR_TARGETS_TIMEOUT) --build $(TR_TARGETS_BUILD) tr/targets; \
 	status=$$?; python3 dv/tr/targets/trsum.py $(TR_TARGETS_BUILD)/poppy/tr/targets && exit $$status
+
+# outside CI: the production build of the three blocks in a chain, in the team simulator, which
+# builds and runs in one command, so the time limit covers both
+CHAIN_PROD_BUILD ?= build/chain-prod
+CHAIN_PROD_TIMEOUT ?= 5400
+
+.PHONY: chain-prod
+
+chain-prod:
+	python3 tools/run_tests.py --long --sim poppy --timeout $(CHAIN_PROD_TIMEOUT) --build $(CHAIN_PROD_BUILD) chain3_prod
 
 # coverage of rtl/ and the cover points from the coverage.dat of every Verilator test
 coverage:
