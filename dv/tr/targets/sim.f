@@ -1,0 +1,4 @@
+-f rtl/bcr_tr.f
+-f dv/models/models.f
+dv/tr/top/tb.sv
+dv/tr/targets/tb_tr_port_log.sv

@@ -1,0 +1,114 @@
+import argparse
+import json
+import sys
+from pathlib import Path
+
+import numpy as np
+
+HERE = Path(__file__).resolve().parent
+
+DETECT_BURSTS = 1000
+DETECT_EXACT = 999
+NOISE_WINDOWS = 1000
+NOISE_FOUND = 1
+ACCURACY_BURSTS = 200
+ACCURACY_SNRS = (8.0, 12.0, 16.0)
+STD_RATIO = 0.10
+MEAN_LIMIT = 0.02
+DGD_POINTS = (0.0, 5.0, 10.0, 15.0)
+
+
+def listed_parts():
+    names = []
+    for line in (HERE / "long.txt").read_text().splitlines():
+        if line.strip() and not line.lstrip().startswith("#"):
+            names.append(line.split("|")[0].strip())
+    return names
+
+
+def load(folder, names):
+    figures, problems = {}, []
+    for name in names:
+        path = folder / name / "figure.json"
+        try:
+            figure = json.loads(path.read_text())
+            figure["case"]
+        except (OSError, ValueError, KeyError) as error:
+            problems.append(f"{name}: no figure ({error.__class__.__name__})")
+            continue
+        figures[name] = figure
+        problems += [f"{name}: {miss}" for miss in figure.get("misses", [])]
+    return figures, problems
+
+
+def detection(figures):
+    parts = [f for f in figures.values() if f["case"] == "detect"]
+    total = {key: sum(f[key] for f in parts) for key in ("bursts", "found", "exact", "noise", "false")}
+    misses = []
+    if total["bursts"] != DETECT_BURSTS or total["noise"] != NOISE_WINDOWS:
+        misses.append(f"detection: {total['bursts']} bursts and {total['noise']} noise windows, "
+                      f"not {DETECT_BURSTS} and {NOISE_WINDOWS}")
+    if total["exact"] < DETECT_EXACT:
+        misses.append(f"detection: {total['exact']} exact, fewer than {DETECT_EXACT}")
+    if total["false"] > NOISE_FOUND:
+        misses.append(f"detection: {total['false']} noise windows found, more than {NOISE_FOUND}")
+    print(f"detection, {len(parts)} parts: {total['bursts']} bursts at 6 dB, {total['found']} found, "
+          f"{total['exact']} with the exact start symbol (target {DETECT_EXACT}); "
+          f"{total['noise']} noise windows, {total['false']} found (target at most {NOISE_FOUND})")
+    return misses
+
+
+def point(parts):
+    rows = [r for f in parts for r in f["rows"]]
+    rtl = [r["error"] for r in rows if r["error"] is not None and abs(r["error"]) < 0.5]
+    ref = [r["float_error"] for r in rows
+           if r["float_error"] is not None and abs(r["float_error"]) < 0.5]
+    return rows, np.array(rtl), np.array(ref)
+
+
+def accuracy(figures):
+    parts = [f for f in figures.values() if f["case"] == "accuracy"]
+    misses = []
+    print("timing error against SNR, random channel (std and mean in symbols)")
+    print("  SNR dB  bursts  RTL exact  RTL std  model std  ratio  RTL mean  model mean")
+    for snr in ACCURACY_SNRS:
+        rows, rtl, ref = point([f for f in parts if f["snr_db"] == snr and f["dgd_ps"] is None])
+        if not len(rtl) or not len(ref):
+            misses.append(f"accuracy {snr:g} dB: no bursts")
+            continue
+        ratio = rtl.std() / ref.std()
+        print(f"  {snr:6g}  {len(rows):6d}  {len(rtl):9d}  {rtl.std():7.4f}  {ref.std():9.4f}  "
+              f"{ratio:5.3f}  {rtl.mean():+8.4f}  {ref.mean():+10.4f}")
+        if len(rows) != ACCURACY_BURSTS or len(rtl) != len(rows) or len(ref) != len(rows):
+            misses.append(f"accuracy {snr:g} dB: {len(rtl)} RTL and {len(ref)} model bursts exact "
+                          f"of {len(rows)}, {ACCURACY_BURSTS} needed")
+        if abs(ratio - 1) > STD_RATIO:
+            misses.append(f"accuracy {snr:g} dB: RTL std {ratio:.3f} times the model's")
+        if abs(rtl.mean()) > MEAN_LIMIT:
+            misses.append(f"accuracy {snr:g} dB: RTL mean error {rtl.mean():+.4f} symbol")
+    print("timing error against DGD at 12 dB (report)")
+    print("  DGD ps  bursts  RTL exact  RTL std  model std  RTL mean")
+    for dgd in DGD_POINTS:
+        rows, rtl, ref = point([f for f in parts if f["dgd_ps"] == dgd])
+        if not len(rtl) or not len(ref):
+            misses.append(f"DGD {dgd:g} ps: no bursts")
+            continue
+        print(f"  {dgd:6g}  {len(rows):6d}  {len(rtl):9d}  {rtl.std():7.4f}  {ref.std():9.4f}  "
+              f"{rtl.mean():+8.4f}")
+    return misses
+
+
+def main():
+    parser = argparse.ArgumentParser(description="sums the seeded parts of make tr-targets")
+    parser.add_argument("folder", type=Path, help="the run's folder of dv/tr/targets tests")
+    args = parser.parse_args()
+    figures, problems = load(args.folder, listed_parts())
+    misses = problems + detection(figures) + accuracy(figures)
+    for miss in misses:
+        print(f"MISS {miss}")
+    print("tr-targets: " + ("all targets met" if not misses else f"{len(misses)} misses"))
+    return 1 if misses else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
