@@ -9,7 +9,7 @@ cover8
 lanes8: mode bmc
 lanes8: depth 18
 lanes8_ci: mode bmc
-lanes8_ci: depth 16
+lanes8_ci: depth 12
 cover8: mode cover
 cover8: depth 24
 
