@@ -725,7 +725,7 @@ two layouts ran beside it. Every task passed.
      - PASS
      - 2
 
-The ingress proof in CI is bounded at 16 cycles. Its properties are those of
+The ingress proof in CI is bounded at 12 cycles. Its properties are those of
 the lanes8 task, which is bounded at 18 cycles, so a failure that first shows
 at cycle 17 or 18 is found only by ``make formal-full``, and one that first
 shows later is found by neither. At 24 cycles the lanes8 task had reached only
@@ -1041,7 +1041,7 @@ a checker under ``formal/``. The bind files are listed in the test directory's
    * - conservation and order through ingress and the delay line, so that
        every accepted beat leaves the line DELAY cycles after the port and
        nothing else does
-     - ``ingress.sby`` lanes8_ci (bmc, 16) and lanes8 (bmc, 18)
+     - ``ingress.sby`` lanes8_ci (bmc, 12) and lanes8 (bmc, 18)
      - bcr_ingress_sva ``a_line_valid``, ``a_line_data``, bound into
        bcr_ingress
      - ``unit/ingress`` and its l16, m4, m64 and n256 builds
