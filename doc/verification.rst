@@ -727,7 +727,7 @@ two layouts ran beside it. Every task passed.
 
 The ingress proof in CI is bounded at 12 cycles. Its properties are those of
 the lanes8 task, which is bounded at 18 cycles, so a failure that first shows
-at cycle 17 or 18 is found only by ``make formal-full``, and one that first
+at cycles 13 to 18 is found only by ``make formal-full``, and one that first
 shows later is found by neither. At 24 cycles the lanes8 task had reached only
 cycle 16 after 16 minutes, so it was cut to 18.
 
