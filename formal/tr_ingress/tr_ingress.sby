@@ -16,7 +16,7 @@ grants8: mode bmc
 grants8: depth 16
 count8: mode prove
 line8_ci: mode bmc
-line8_ci: depth 43
+line8_ci: depth 44
 line8: mode bmc
 line8: depth 84
 cover8: mode cover

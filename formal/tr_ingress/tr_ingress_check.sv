@@ -25,13 +25,18 @@ module bcr_tr_ingress_check
   tr_beat_t                     dl_beat;
   logic     [TR_BEAT_IDX_W-1:0] dl_idx;
   tr_events_t                   events;
+  logic                         g_tvalid;
+
+  // The line's proof takes no grants, because the grant model would only slow its deep bound, and
+  // its short task keeps one reset, so that every address of the line is known at each step.
+  assign g_tvalid = LINE ? 1'b0 : i_g_tvalid;
 
   bcr_tr_ingress u_dut (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_s_tvalid  (i_s_tvalid),
       .i_s_tdata   (i_s_tdata),
-      .i_g_tvalid  (i_g_tvalid),
+      .i_g_tvalid  (g_tvalid),
       .i_g_tdata   (i_g_tdata),
       .o_g_tready  (g_tready),
       .o_now       (now),
@@ -53,7 +58,7 @@ module bcr_tr_ingress_check
       .i_rst_n     (i_rst_n),
       .i_s_tvalid  (i_s_tvalid),
       .i_s_tdata   (i_s_tdata),
-      .i_g_tvalid  (i_g_tvalid),
+      .i_g_tvalid  (g_tvalid),
       .i_g_tdata   (i_g_tdata),
       .i_pick      (i_pick),
       .o_g_tready  (g_tready),
@@ -76,14 +81,9 @@ module bcr_tr_ingress_check
     started_r <= 1'b1;
   end
 
-  // The line's proof takes no grants, because the grant model would only slow its deep bound, and
-  // its short task keeps one reset, so that every address of the line is known at each step.
   always_comb begin
     if (!started_r) begin
       assume (!i_rst_n);
-    end
-    if (LINE) begin
-      assume (!i_g_tvalid);
     end
     if (ONE_RESET && started_r) begin
       assume (i_rst_n);
