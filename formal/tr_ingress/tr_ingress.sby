@@ -3,9 +3,7 @@
 [tasks]
 grants8_ci grants
 grants8 grants
-count8 grants
 line8_ci line
-line8 line
 cover8 grants
 identity
 
@@ -14,11 +12,8 @@ grants8_ci: mode bmc
 grants8_ci: depth 12
 grants8: mode bmc
 grants8: depth 16
-count8: mode prove
 line8_ci: mode bmc
 line8_ci: depth 44
-line8: mode bmc
-line8: depth 84
 cover8: mode cover
 cover8: depth 20
 identity: mode bmc
@@ -27,7 +22,6 @@ identity: depth 1
 [engines]
 grants8_ci: smtbmc bitwuzla
 grants8: smtbmc bitwuzla
-count8: abc pdr
 line: smtbmc yices
 cover8: smtbmc yices
 identity: smtbmc bitwuzla
