@@ -1091,6 +1091,64 @@ The chain test holds ``i_m_tready`` high and writes neither IRQ_EN, so
 Bursa-CR's backpressure and both interrupts are left to the blocks' own
 tests. The equalizer's job starts are internal and are not compared here.
 
+Gate level
+----------
+
+``make gate-eq`` synthesizes the equalizer with the settings of ``make
+synth-eq``, renames the netlist's modules as ``make gate`` does, and runs the
+top-level test smoke on the netlist in the team simulator from unknown state
+with ``+x_checks``. Its settings are in ``dv/gate/gate.mk``. The top-level
+testbench holds the netlist through ``tb_gate_eq_dut``, which delays every
+output by a tenth of a clock phase so that the testbench reads the values
+from before the edge, as Bursa-CR's gate-level run does. The job starts that
+the testbench compares are taken at the job port of bcr_eq_solve, which is
+kept as a unit in the netlist. From the cycle after the first reset, o_m_tvalid,
+o_m_tlast, o_m_tuser, o_rec_valid, o_pready, o_pslverr, o_irq and the job
+start must be known in every cycle. The target passes only when the test
+passes and that check counted cycles and found no unknown value.
+
+The production netlist was not simulated, because its synthesis did not fit
+in memory. Synthesis ran with three threads under an address-space limit of
+10 GB (``prlimit --as``), which the machine's shared memory requires, and
+each run of ``make gate-eq`` stopped with out of memory:
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - stopped after (min)
+     - peak resident (GB)
+   * - production
+     - 26.0
+     - 7.4
+   * - 16 lanes (``GATE_EQ_DEFINES=BCR_LANES=16``)
+     - 14.9
+     - 7.2
+   * - 16 lanes, with glibc's ``MALLOC_ARENA_MAX=2``
+     - 15.7
+     - 6.9
+
+The address space ran 2 to 3 GB above the resident memory, and an earlier
+run of ``make synth-eq`` without a limit peaked at 9.0 GB resident. The
+16-lane build keeps the elimination and the taps of NTAPS 7, about half of
+the production cells, so it needs nearly as much.
+
+A fourth run took a smaller build, 16 lanes and NTAPS 3
+(``GATE_EQ_DEFINES="BCR_LANES=16 BCR_EQ_NTAPS=3"``), with the smoke vectors
+of those sizes written by ``eqgen.py --case smoke --seed 1 --lanes 16 --ntaps
+3 --t-max 512 --m-max 16`` from a test list in the build folder, since no
+test folder holds that build. It passed. Synthesis took 32.7 minutes and gave
+1,424,680 cells, the simulation took 212 s, and the target peaked at 2.9 GB
+resident, all on a machine loaded with other work. The test compared 225
+beats, 4 records, 4 job starts and 74 APB accesses with the model, and the
+control outputs were known in all 2,098 cycles after reset.
+
+A copy of ``tb_gate_eq_dut`` that makes o_irq unknown while it is low, run
+on the RTL of the 16-lane build with bcr_eq_top renamed to the netlist's
+name, failed the check in the first cycle after reset and the simulator
+exited with 1. The unchanged module on the same RTL passed smoke with 2,610
+cycles known.
+
 What is not checked
 -------------------
 
