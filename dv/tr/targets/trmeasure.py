@@ -176,8 +176,9 @@ def level(p, info, pairs):
         elif abs(db) > LEVEL_LIMIT_DB:
             misses.append(f"seq {w['seq']} at {w['level_db']:+.1f} dB: output {db:+.2f} dB of LEVEL")
     worst = max(abs(r["error_db"]) for r in rows)
-    parts = [f"{r['level_db']:+.0f} dB in: {r['error_db']:+.2f}" for r in rows]
-    text = f"output rms against LEVEL, dB: {', '.join(parts)}; worst {worst:.2f} (limit {LEVEL_LIMIT_DB})"
+    parts = [f"{r['level_db']:+.1f} dB in: {r['error_db']:+.2f}" for r in rows]
+    text = (f"output rms against LEVEL {rows[0]['level']}, dB: {', '.join(parts)}; worst {worst:.2f} "
+            f"(limit {LEVEL_LIMIT_DB})")
     return dict(rows=rows, worst_db=worst), text, misses
 
 

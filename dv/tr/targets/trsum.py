@@ -58,42 +58,50 @@ def detection(figures):
     return misses
 
 
+def exact(error):
+    return error is not None and abs(error) < 0.5
+
+
 def point(parts):
+    """errors of the bursts that the RTL and the double model both time to the exact symbol"""
     rows = [r for f in parts for r in f["rows"]]
-    rtl = [r["error"] for r in rows if r["error"] is not None and abs(r["error"]) < 0.5]
-    ref = [r["float_error"] for r in rows
-           if r["float_error"] is not None and abs(r["float_error"]) < 0.5]
-    return rows, np.array(rtl), np.array(ref)
+    both = [r for r in rows if exact(r["error"]) and exact(r["float_error"])]
+    differ = sum(1 for r in rows if exact(r["error"]) != exact(r["float_error"]))
+    rtl = np.array([r["error"] for r in both])
+    ref = np.array([r["float_error"] for r in both])
+    return rows, rtl, ref, differ
 
 
 def accuracy(figures):
     parts = [f for f in figures.values() if f["case"] == "accuracy"]
     misses = []
     print("timing error against SNR, random channel (std and mean in symbols)")
-    print("  SNR dB  bursts  RTL exact  RTL std  model std  ratio  RTL mean  model mean")
+    print("  SNR dB  bursts  timed  RTL std  model std  ratio  RTL mean  model mean")
     for snr in ACCURACY_SNRS:
-        rows, rtl, ref = point([f for f in parts if f["snr_db"] == snr and f["dgd_ps"] is None])
-        if not len(rtl) or not len(ref):
+        rows, rtl, ref, differ = point([f for f in parts if f["snr_db"] == snr and f["dgd_ps"] is None])
+        if not len(rtl):
             misses.append(f"accuracy {snr:g} dB: no bursts")
             continue
         ratio = rtl.std() / ref.std()
-        print(f"  {snr:6g}  {len(rows):6d}  {len(rtl):9d}  {rtl.std():7.4f}  {ref.std():9.4f}  "
+        print(f"  {snr:6g}  {len(rows):6d}  {len(rtl):5d}  {rtl.std():7.4f}  {ref.std():9.4f}  "
               f"{ratio:5.3f}  {rtl.mean():+8.4f}  {ref.mean():+10.4f}")
-        if len(rows) != ACCURACY_BURSTS or len(rtl) != len(rows) or len(ref) != len(rows):
-            misses.append(f"accuracy {snr:g} dB: {len(rtl)} RTL and {len(ref)} model bursts exact "
-                          f"of {len(rows)}, {ACCURACY_BURSTS} needed")
+        if len(rows) != ACCURACY_BURSTS:
+            misses.append(f"accuracy {snr:g} dB: {len(rows)} bursts, {ACCURACY_BURSTS} needed")
+        if differ:
+            misses.append(f"accuracy {snr:g} dB: {differ} bursts timed to the exact symbol by only one "
+                          f"of the RTL and the model")
         if abs(ratio - 1) > STD_RATIO:
             misses.append(f"accuracy {snr:g} dB: RTL std {ratio:.3f} times the model's")
         if abs(rtl.mean()) > MEAN_LIMIT:
             misses.append(f"accuracy {snr:g} dB: RTL mean error {rtl.mean():+.4f} symbol")
     print("timing error against DGD at 12 dB (report)")
-    print("  DGD ps  bursts  RTL exact  RTL std  model std  RTL mean")
+    print("  DGD ps  bursts  timed  RTL std  model std  RTL mean")
     for dgd in DGD_POINTS:
-        rows, rtl, ref = point([f for f in parts if f["dgd_ps"] == dgd])
-        if not len(rtl) or not len(ref):
+        rows, rtl, ref, _ = point([f for f in parts if f["dgd_ps"] == dgd])
+        if not len(rtl):
             misses.append(f"DGD {dgd:g} ps: no bursts")
             continue
-        print(f"  {dgd:6g}  {len(rows):6d}  {len(rtl):9d}  {rtl.std():7.4f}  {ref.std():9.4f}  "
+        print(f"  {dgd:6g}  {len(rows):6d}  {len(rtl):5d}  {rtl.std():7.4f}  {ref.std():9.4f}  "
               f"{rtl.mean():+8.4f}")
     return misses
 

@@ -79,16 +79,20 @@ def case_latency(plan, count):
     return plan.end()
 
 
-def case_level(plan, count, levels=(-12.0, 0.0)):
+def case_level(plan, count, register=None, sweep=False):
+    """-12 and 0 dB in turn, or uniform between them"""
     p, sc = plan.p, plan.sc
     sc.program()
+    if register is not None:
+        sc.write(tm.ADDR_LEVEL, register)
     half = min(p.w_max, 64)
     length = 10 * p.lanes
     t = trgen.first_t0(p, half)
     for k in range(count):
         if k:
             t = plan.next_t0(half, gap=4)
-        plan.burst(t, half, length, level_db=levels[k % len(levels)], snr_db=20)
+        level = float(sc.rng.uniform(-12, 0)) if sweep else (-12.0, 0.0)[k % 2]
+        plan.burst(t, half, length, level_db=level, snr_db=20)
     return plan.end()
 
 
@@ -144,6 +148,8 @@ def generate(args):
     plan = Plan(p, args.seed, name, size)
     if args.case == "accuracy":
         end = case_accuracy(plan, args.count, args.snr, args.dgd)
+    elif args.case == "level":
+        end = case_level(plan, args.count, args.level, args.sweep)
     else:
         end = globals()[f"case_{args.case}"](plan, args.count)
     stim = plan.sc.finish()
@@ -190,6 +196,8 @@ def main():
     parser.add_argument("--count", type=int, required=True, help="bursts, or bursts and noise windows each")
     parser.add_argument("--snr", type=float, default=12.0, help="accuracy: Es/N0 in dB")
     parser.add_argument("--dgd", type=float, default=None, help="accuracy: DGD in ps, random if absent")
+    parser.add_argument("--level", type=int, default=None, help="level: LEVEL written, reset value if absent")
+    parser.add_argument("--sweep", action="store_true", help="level: input levels uniform over -12 to 0 dB")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     np.seterr(all="ignore")
