@@ -1,0 +1,287 @@
+Bursa-TR verification
+=====================
+
+Bursa-TR's units are checked by their own testbenches under ``dv/tr/unit``,
+each against vectors from the Bursa-TR reference model, and by the proofs and
+planted faults below. The proofs run SymbiYosys on the RTL at small sizes,
+and the same checkers are bound into the unit testbenches, where they run at
+every build's parameters in both simulators.
+
+Proofs
+------
+
+Every proof reads the RTL at 8 lanes with TR_W_MAX 4 and TR_D 8
+(``+define+BCR_LANES=8``, ``BCR_TR_W_MAX=4``, ``BCR_TR_D=8``), where
+TR_DL_CYCLES is 41. The units' own checks are named properties with
+implications, which the proof reader does not take, so each unit is read
+alone with its assertions left out (``--ignore-assertions``) and the checker
+is read after it. A proof starts in reset, and every input that the checker
+does not constrain is free.
+
+Each checker is a model of the interface specification written as clocked
+assertions of one expression, so the same file holds the proof's properties
+and the testbench's concurrent assertions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - checker, bound into
+     - property
+     - assertions
+   * - ``bcr_tr_ingress_sva``, ``dv/tr/unit/ingress``
+     - ``o_g_tready``, the time, and every beat on the beat stream a cycle
+       after the port with its index, a beat of zeros without ``tvalid``
+     - ``a_ready``, ``a_now``, ``a_beat_valid``, ``a_beat``,
+       ``a_track_beat``
+   * -
+     - one window per accepted grant, in order, in cycle cyc(FB) + 1, with
+       its grant, FB, LB and sequence number
+     - ``a_win_start``, ``a_win``
+   * -
+     - the grant, refusal and gap events of every cycle, with the refusals
+       checked in the specification's order
+     - ``a_events``
+   * -
+     - every beat leaves the delay line TR_DL_CYCLES after the port, with its
+       index and data, in order, and nothing leaves it before the line has
+       filled after reset
+     - ``a_dl_valid``, ``a_dl_idx``, ``a_dl_beat``
+   * - ``bcr_tr_interp_sva``, ``dv/tr/unit/interp``
+     - one burst of J = ceil(L / LANES) beats per descriptor, with ``first``,
+       ``last``, ``lanes`` and ``src``, the start record on the first beat
+       and the end record on the last, TR_INTERP_PIPE cycles after the beat
+       starts, one phase pop per beat and one descriptor pop per burst
+     - ``a_phase_pop``, ``a_desc_pop``, ``a_valid``, ``a_side``
+   * - ``bcr_tr_egress_sva``, ``dv/tr/unit/egress``
+     - each beat a cycle later at the port, lanes from ``lanes`` up zero in
+       the last beat, ``tuser`` and ``tlast``, both records with their
+       valids, zero outside bursts, and the limit event
+     - ``a_tvalid``, ``a_idle``, ``a_tdata``, ``a_tuser``, ``a_srec``,
+       ``a_erec``, ``a_events``
+   * - ``bcr_tr_timing_sva``, ``dv/tr/unit/timing``
+     - the drift of every phase entry that leaves the unit lies within one
+       symbol (2^16) of the burst's first phase
+     - ``a_drift``
+
+In the testbench the ingress checker follows one beat at a time through the
+delay line, the next as soon as the one before has left it, and checks the
+index of every beat that leaves.
+
+The grant model forms the differences to FB as three-operand sums and LB
+split at the beat boundary, as the unit does, because the bounded proof
+with the specification's forms had not passed step 11 after 5 minutes. The
+task ``identity`` proves both forms equal to the specification's formulas
+for every T0, W, L and beat index.
+
+The interpolator and the egress are proved together (``formal/tr_burst``).
+The stream and the queues of that proof keep the timing unit's side of the
+interface: a descriptor arrives after two delayed beats, names a beat that
+has not gone by and stays until its last beat is popped, and the shift stays
+within TR_SHIFT_MAX. Together with the window check of the ingress, this
+gives one output burst per accepted grant, in order, with its length and
+tags, for every detector and timing unit that passes each window's grant,
+sequence number and length on to one descriptor. That step is left to the
+detector's and the timing unit's testbenches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - mode, depth
+     - engine
+     - set
+     - seconds
+     - left out
+   * - ``tr_ingress/grants8_ci``
+     - bmc, 12
+     - smtbmc bitwuzla
+     - ``make formal``
+     - 94
+     - the delay line, which is a free stand-in here. The second window is
+       first reached in step 11, so the bound sees two windows and never a
+       full queue.
+   * - ``tr_ingress/line8_ci``
+     - bmc, 44
+     - smtbmc yices
+     - ``make formal``
+     - 126 (84 of CPU)
+     - grants, which are tied off, and any reset after the first. Only the
+       first beats after reset reach the line's output within the bound, so
+       the line's first pass alone is checked.
+   * - ``tr_ingress/identity``
+     - bmc, 1
+     - smtbmc bitwuzla
+     - ``make formal``
+     - 2
+     - nothing, the forms are combinational
+   * - ``tr_ingress/cover8``
+     - cover, 20
+     - smtbmc yices
+     - ``make formal``
+     - 8
+     - reaches a late and an order refusal, an overlap, the second window and
+       a full queue (step 19)
+   * - ``tr_ingress/grants8``
+     - bmc, 16
+     - smtbmc bitwuzla
+     - ``make formal-full``
+     - 900
+     - as grants8_ci, four steps deeper and still short of a full queue
+   * - ``tr_burst/bmc8_ci``
+     - bmc, 20
+     - abc bmc3
+     - ``make formal``
+     - 33
+     - the lane sums and the scaled taps, which are free stand-ins, so the
+       values in lanes below ``lanes`` are not checked
+   * - ``tr_burst/beats8``
+     - prove, k-induction 12
+     - smtbmc yices
+     - ``make formal``
+     - 4
+     - the side information and the egress. The beat counter's state is
+       joined to the checker by three lemmas (``a_lemma_busy``,
+       ``a_lemma_left``, ``a_lemma_held``), so the count is proved for every
+       L up to TR_L_MAX.
+   * - ``tr_burst/cover8``
+     - cover, 24
+     - smtbmc yices
+     - ``make formal``
+     - 12
+     - reaches a second burst and a last beat with fewer than LANES lanes
+   * - ``tr_burst/bmc8``
+     - bmc, 32
+     - abc bmc3
+     - ``make formal-full``
+     - 95
+     - as bmc8_ci
+
+The seconds are wall-clock times of each task run alone with ``sby`` on a
+machine shared with other jobs. Every task in the table with a time passed.
+
+The units' accumulators are the burst's beat count, the ingress queue's
+count and the sequence numbers. The beat count is proved by induction. The
+queue's count is checked only within the bound of the grants tasks, through
+``a_ready`` and ``a_win_start``. The sequence numbers and the time wrap by
+design. The tone history holds running sums that wrap by design, and a
+window is their difference, so it is no accumulator in this sense.
+
+Drift
+~~~~~
+
+``formal/tr_drift`` reads bcr_tr_timing with the tone sums, both CORDICs and
+the gain replaced by free stand-ins, so every phase and every outcome of the
+phase rule is reachable. Decisions and queue pops are free, and a pop comes
+only when its queue holds an entry. No task of it is in either set, because
+none finished. The first phase entry leaves the engine about 45 cycles after
+reset at these sizes. ``drift8`` (abc pdr) had not converged after 15
+minutes, and ``bmc8`` (abc bmc3, depth 50) took several minutes a step from
+step 42 and had reached step 44 after 17 minutes. The drift bound is
+therefore checked only in simulation, by ``a_drift`` in the timing unit's
+testbench and by its comparison of every phase entry with the model.
+
+Planted faults in the proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each property was shown to fail on a fault planted in a copy of the sources
+under ``build/``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - fault
+     - failed assertion
+   * - grants8_ci
+     - overlap refused at a gap of exactly TR_SPAN_GAP beats
+     - ``a_events``
+   * - grants8_ci
+     - queue count complemented
+     - ``a_win_start``, ``a_win``
+   * - grants8_ci
+     - the second grant's sequence number skipped
+     - ``a_win``
+   * - grants8_ci
+     - the beat register keeps the data without ``tvalid``
+     - ``a_beat``, ``a_track_beat``
+   * - line8_ci
+     - bit 0 of every delayed beat cleared
+     - ``a_dl_beat``
+   * - identity
+     - TR_SPAN_AFTER one less in the split form of LB
+     - ``a_last``
+   * - bmc8_ci
+     - a burst started one beat before ``first_out``
+     - ``a_desc_pop``
+   * - bmc8_ci
+     - a full last beat given LANES - 1 lanes
+     - ``a_side``
+   * - bmc8_ci
+     - the end record's sequence number taken from the source
+     - ``a_side``
+   * - bmc8_ci
+     - the interpolator's output one cycle early
+     - ``a_valid``
+   * - bmc8_ci
+     - every beat sent with all lanes
+     - ``a_tdata``
+   * - bmc8_ci
+     - no start record on a one-beat burst
+     - ``a_srec``
+   * - beats8
+     - a beat skipped when 5,000 are left, which bmc8_ci passes
+     - ``a_lemma_left``
+
+In simulation, faults in copies were caught by the bound checkers as well as
+by the testbenches: a drift limit of two symbols (``a_drift``, drift_1), all
+lanes sent (``bcr_tr_egress_sva``, framing), bit 0 of the delayed beat
+cleared (``a_dl_beat``, random_1 of the ingress) and the end record's
+sequence number (``a_side``, spec_1), each in the 16-lane build.
+
+Planted faults
+--------------
+
+Rows m51 to m66 of the mutant table (``dv/mutants/table.rst``) are
+deliberate test bugs over the Bursa-TR units. Rows m51 to m58 were drawn over
+the ingress, interpolator, egress and register units with
+``dv/mutants/draw.sh bursa-tr-1 8 dv/mutants/table.csv 'bcr_tr_(ingress|interp|egress|regs) '``,
+and rows m59 to m66 over the detector and the timing unit with the seed
+``bursa-tr-2`` and the pattern ``'bcr_tr_(detect|timing) '``, once their
+sources had been unchanged for 15 minutes. Half of each draw is in control
+lines. No row fell on the egress. Each row names a 16-lane test of its
+unit's own folder, chosen before the run, and the rows were run in the
+simulator with ``dv/mutants/run.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rows
+     - unit
+     - result
+   * - m51
+     - bcr_tr_ingress
+     - killed (full)
+   * - m52
+     - bcr_tr_interp
+     - survived, marked equivalent
+   * - m53, m54, m58
+     - bcr_tr_regs
+     - killed (registers, errors)
+   * - m55, m56, m57
+     - bcr_tr_interp
+     - killed (sweep_1)
+   * - m59 to m63, m66
+     - bcr_tr_timing
+     - killed (cases_1)
+   * - m64, m65
+     - bcr_tr_detect
+     - killed (random_1)
+
+Every kill is a testbench check that printed its FAIL line. Row m52 changes
+the first shifter level's bound so that it also reads window entries at or
+past TR_WINDOW. Such a first-level position reaches the second level only
+for a shift above TR_SHIFT_MAX, which the interface excludes and the unit's
+``a_shift_range`` checks, so no test can kill it. The equivalence was shown
+by this reasoning and was not proved with eqy or mcy. The Bursa-TR units are
+not in ``JOINED`` of ``dv/mutants/run.py``, so ``make mutants`` runs these
+rows only when they are named.
