@@ -489,7 +489,9 @@ Reset clears all control state: the grant queue, the previous grant's
 reference, the sequence number, the counters, STATUS, IRQ_EN and the
 configuration, which return to their reset values. The pattern buffer and the
 active pattern are cleared to zero. No grant and no APB access is accepted
-while ``i_rst_n`` is low. Every input beat is written to the delay line, and
+while ``i_rst_n`` is low. The registered outputs hold their earlier values
+in the first cycle of a reset and are idle from the cycle after it, except
+``o_g_tready``, which is low in every cycle of a reset. Every input beat is written to the delay line, and
 no output beat reads a beat from before the last reset.
 
 Targets

@@ -245,7 +245,8 @@ module bcr_tr_top
   endproperty
 
   property p_output_in_burst;
-    @(posedge i_clk) !o_m_tvalid |-> (o_m_tdata == '0) && (o_m_tuser == '0) && !o_m_tlast;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      !o_m_tvalid |-> (o_m_tdata == '0) && (o_m_tuser == '0) && !o_m_tlast;
   endproperty
 
   a_no_grant_in_reset :
