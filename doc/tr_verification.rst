@@ -114,6 +114,15 @@ detector's and the timing unit's testbenches.
      - ``make formal``
      - 2
      - nothing, the forms are combinational
+   * - ``tr_ingress/count8``
+     - prove, k-induction 4
+     - smtbmc yices
+     - ``make formal``
+     - 2
+     - the checker's model. The queue's count is joined to the proof after
+       flattening, and ``a_count_range``, ``a_pop_held`` and
+       ``a_ready_room`` hold it within 0 to TR_GRANTS in every reachable
+       state.
    * - ``tr_ingress/cover8``
      - cover, 20
      - smtbmc yices
@@ -160,10 +169,9 @@ The seconds are wall-clock times of each task run alone with ``sby`` on a
 machine shared with other jobs. Every task in the table with a time passed.
 
 The units' accumulators are the burst's beat count, the ingress queue's
-count and the sequence numbers. The beat count is proved by induction. The
-queue's count is checked only within the bound of the grants tasks, through
-``a_ready`` and ``a_win_start``. The sequence numbers and the time wrap by
-design. The tone history holds running sums that wrap by design, and a
+count and the sequence numbers. The beat count and the queue's count are
+proved by induction, because a burst of TR_L_MAX symbols and a full queue lie
+beyond the CI bounds. The sequence numbers and the time wrap by design. The tone history holds running sums that wrap by design, and a
 window is their difference, so it is no accumulator in this sense.
 
 Drift
@@ -231,6 +239,12 @@ under ``build/``:
    * - beats8
      - a beat skipped when 5,000 are left, which bmc8_ci passes
      - ``a_lemma_left``
+   * - count8
+     - ``o_g_tready`` without the count's check, whose base case passes
+     - ``a_ready_room`` (induction step)
+   * - count8
+     - a window handed over with an empty queue
+     - ``a_pop_held``
 
 In simulation, faults in copies were caught by the bound checkers as well as
 by the testbenches: a drift limit of two symbols (``a_drift``, drift_1), all

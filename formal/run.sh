@@ -40,6 +40,7 @@ ci_runs=(
   ". formal/tr_ingress/tr_ingress.sby grants8_ci"
   ". formal/tr_ingress/tr_ingress.sby line8_ci"
   ". formal/tr_ingress/tr_ingress.sby identity"
+  ". formal/tr_ingress/tr_ingress.sby count8"
   ". formal/tr_ingress/tr_ingress.sby cover8"
   ". formal/tr_burst/tr_burst.sby bmc8_ci"
   ". formal/tr_burst/tr_burst.sby beats8"

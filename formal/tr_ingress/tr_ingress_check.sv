@@ -3,7 +3,8 @@ module bcr_tr_ingress_check
   import bcr_tr_pkg::*;
 #(
     parameter bit LINE = 1'b1,
-    parameter bit ONE_RESET = 1'b0
+    parameter bit ONE_RESET = 1'b0,
+    parameter bit COUNT = 1'b0
 ) (
     input logic      i_clk,
     input logic      i_rst_n,
@@ -51,28 +52,30 @@ module bcr_tr_ingress_check
       .o_events    (events)
   );
 
-  bcr_tr_ingress_sva #(
-      .LINE(LINE)
-  ) u_sva (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_s_tvalid  (i_s_tvalid),
-      .i_s_tdata   (i_s_tdata),
-      .i_g_tvalid  (g_tvalid),
-      .i_g_tdata   (i_g_tdata),
-      .i_pick      (i_pick),
-      .o_g_tready  (g_tready),
-      .o_now       (now),
-      .o_beat_valid(beat_valid),
-      .o_beat      (beat),
-      .o_beat_idx  (beat_idx),
-      .o_win_start (win_start),
-      .o_win       (win),
-      .o_dl_valid  (dl_valid),
-      .o_dl_beat   (dl_beat),
-      .o_dl_idx    (dl_idx),
-      .o_events    (events)
-  );
+  if (!COUNT) begin : g_sva
+    bcr_tr_ingress_sva #(
+        .LINE(LINE)
+    ) u_sva (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_s_tvalid  (i_s_tvalid),
+        .i_s_tdata   (i_s_tdata),
+        .i_g_tvalid  (g_tvalid),
+        .i_g_tdata   (i_g_tdata),
+        .i_pick      (i_pick),
+        .o_g_tready  (g_tready),
+        .o_now       (now),
+        .o_beat_valid(beat_valid),
+        .o_beat      (beat),
+        .o_beat_idx  (beat_idx),
+        .o_win_start (win_start),
+        .o_win       (win),
+        .o_dl_valid  (dl_valid),
+        .o_dl_beat   (dl_beat),
+        .o_dl_idx    (dl_idx),
+        .o_events    (events)
+    );
+  end
 
   // the proof starts in reset
   logic started_r = 1'b0;
@@ -88,6 +91,20 @@ module bcr_tr_ingress_check
     if (ONE_RESET && started_r) begin
       assume (i_rst_n);
     end
+  end
+
+  // The queue count's induction reads the count, which the script connects to this wire after
+  // flattening, because the unit is read apart from its own checks. The model is left out, since
+  // its queue would need lemmas of its own.
+  logic [$clog2(TR_GRANTS + 1)-1:0] probe_count;
+
+  if (COUNT) begin : g_count
+    a_count_range :
+    assert property (@(posedge i_clk) !i_rst_n || (int'(probe_count) <= TR_GRANTS));
+    a_pop_held :
+    assert property (@(posedge i_clk) !i_rst_n || !win_start || (probe_count != '0));
+    a_ready_room :
+    assert property (@(posedge i_clk) !g_tready || (int'(probe_count) < TR_GRANTS));
   end
 
   // reachability
