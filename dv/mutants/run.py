@@ -19,7 +19,8 @@ EXPECTED = {"": "killed", "equivalent": "survived", "waived": "survived"}
 # units whose rows fail the target when their mutant is not killed
 JOINED = ("bcr_ingress", "bcr_pow4", "bcr_xcorr", "bcr_solve", "bcr_nco", "bcr_cpe", "bcr_sync",
           "bcr_egress", "bcr_regs", "bcr_eq_ingress", "bcr_eq_foe", "bcr_eq_cov", "bcr_eq_gj",
-          "bcr_eq_taps", "bcr_eq_solve", "bcr_eq_fir", "bcr_eq_regs")
+          "bcr_eq_taps", "bcr_eq_solve", "bcr_eq_fir", "bcr_eq_regs", "bcr_tr_ingress",
+          "bcr_tr_detect", "bcr_tr_timing", "bcr_tr_interp", "bcr_tr_egress", "bcr_tr_regs")
 
 
 def mutate(row, args):
