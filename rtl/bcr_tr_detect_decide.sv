@@ -13,56 +13,94 @@ module bcr_tr_detect_decide
     output logic signed [TR_FINE_W-1:0] o_fine
 );
 
-  localparam int HALF_E2 = TR_E_W;
-  localparam int PROD_W = TR_THR_W + HALF_E2;
+  localparam int E2_PARTS = 4;
+  localparam int PART_W = (2 * TR_E_W + E2_PARTS - 1) / E2_PARTS;
+  localparam int PROD_W = TR_THR_W + PART_W;
   localparam int TEST_W = TR_MET_W + TR_THR_FRAC + 1;
   localparam int DEN_W = TR_MET_W + 4;
   localparam int STEPS = 1 << (TR_FINE_FRAC - 1);
+  localparam int ODDS = STEPS / 2;
+  localparam int MULT_W = DEN_W - 1 + $clog2(STEPS);
   localparam int RATIO_W = TR_MET_W + 2 + TR_FINE_FRAC + $clog2(STEPS) + 1;
   localparam int Q_W = TR_FINE_FRAC;
 
+  // odd part and shift of each multiple of den
+  function automatic int odd_of(input int step);
+    int odd;
+    odd = step;
+    while (odd % 2 == 0) begin
+      odd = odd >> 1;
+    end
+    return odd;
+  endfunction
+
+  function automatic int shift_of(input int step);
+    int shift;
+    shift = 0;
+    while ((step >> shift) % 2 == 0) begin
+      shift++;
+    end
+    return shift;
+  endfunction
+
   typedef logic signed [DEN_W-1:0] den_t;
 
-  // stage 1: threshold products, numerator and denominator
-  logic [TR_MET_W-1:0] p_r;
-  logic                p_zero_r;
-  logic [  PROD_W-1:0] prod_high_r;
-  logic [  PROD_W-1:0] prod_low_r;
-  logic [TR_MET_W-1:0] num_abs_r;
-  logic                num_neg_r;
-  logic [   DEN_W-2:0] den_r;
-  logic                den_pos_r;
+  // Stage 1 forms the threshold product in four parts of E^2, and den with its odd multiples, so
+  // that stage 2 holds only the sums of the parts and the comparisons.
+  logic [       TR_MET_W-1:0] p_r;
+  logic                       p_zero_r;
+  logic [         PROD_W-1:0] prod_r    [E2_PARTS];
+  logic [       TR_MET_W-1:0] num_abs_r;
+  logic                       num_neg_r;
+  logic [          DEN_W-2:0] den_r;
+  logic [         MULT_W-1:0] odd_r     [1:ODDS-1];
+  logic                       den_pos_r;
 
-  den_t                num;
-  den_t                den;
+  den_t                       num;
+  den_t                       den;
+  logic [E2_PARTS*PART_W-1:0] e2_wide;
 
   always_comb begin
-    num = den_t'(i_p_next) - den_t'(i_p_prev);
-    den = (den_t'(i_p) <<< 2) - (den_t'(i_p_prev) <<< 1) - (den_t'(i_p_next) <<< 1);
+    num     = den_t'(i_p_next) - den_t'(i_p_prev);
+    den     = (den_t'(i_p) <<< 2) - (den_t'(i_p_prev) <<< 1) - (den_t'(i_p_next) <<< 1);
+    e2_wide = (E2_PARTS * PART_W)'(i_e2);
   end
 
   always_ff @(posedge i_clk) begin
-    p_r         <= i_p;
-    p_zero_r    <= i_p == '0;
-    prod_high_r <= i_thr * i_e2[2*TR_E_W-1:HALF_E2];
-    prod_low_r  <= i_thr * i_e2[HALF_E2-1:0];
-    num_neg_r   <= num < 0;
-    num_abs_r   <= TR_MET_W'((num < 0) ? -num : num);
-    den_pos_r   <= den > 0;
-    den_r       <= (DEN_W - 1)'(den);
+    p_r      <= i_p;
+    p_zero_r <= i_p == '0;
+    for (int part = 0; part < E2_PARTS; part++) begin
+      prod_r[part] <= i_thr * e2_wide[PART_W*part+:PART_W];
+    end
+    num_neg_r <= num < 0;
+    num_abs_r <= TR_MET_W'((num < 0) ? -num : num);
+    den_pos_r <= den > 0;
+    den_r     <= (DEN_W - 1)'(den);
+    for (int odd = 1; odd < ODDS; odd++) begin
+      odd_r[odd] <= MULT_W'((DEN_W - 1)'(den)) * MULT_W'(2 * odd + 1);
+    end
   end
 
   // Stage 2 tests P 2^16 >= THR E^2 and divides. The quotient min(16, 32 |num| / den) has five
   // bits only, so 32 |num| is compared with all sixteen multiples of den in one step.
   logic signed [TEST_W:0] margin;
+  logic [MULT_W-1:0] multiple[1:STEPS];
   logic [STEPS-1:0] ge;
   logic [Q_W:0] quotient;
 
   always_comb begin
-    margin = (TEST_W + 1)'({p_r, TR_THR_FRAC'(0)}) - ((TEST_W + 1)'(prod_high_r) << HALF_E2)
-        - (TEST_W + 1)'(prod_low_r);
+    margin = (TEST_W + 1)'({p_r, TR_THR_FRAC'(0)});
+    for (int part = 0; part < E2_PARTS; part++) begin
+      margin -= (TEST_W + 1)'(prod_r[part]) << (PART_W * part);
+    end
     for (int step = 1; step <= STEPS; step++) begin
-      ge[step-1] = RATIO_W'({num_abs_r, TR_FINE_FRAC'(0)}) >= RATIO_W'(den_r) * RATIO_W'(step);
+      if (odd_of(step) == 1) begin
+        multiple[step] = MULT_W'(den_r);
+      end else begin
+        multiple[step] = odd_r[odd_of(step)>>1];
+      end
+      ge[step-1] = RATIO_W'({num_abs_r, TR_FINE_FRAC'(0)}) >=
+          RATIO_W'(multiple[step]) << shift_of(step);
     end
     quotient = '0;
     for (int step = 0; step < STEPS; step++) begin
