@@ -299,3 +299,111 @@ for a shift above TR_SHIFT_MAX, which the interface excludes and the unit's
 by this reasoning and was not proved with eqy or mcy. The Bursa-TR units are
 not in ``JOINED`` of ``dv/mutants/run.py``, so ``make mutants`` runs these
 rows only when they are named.
+
+Chain of the three blocks
+-------------------------
+
+The chain testbench of Bursa-EQ and Bursa-CR takes Bursa-TR at its head when
+it is built with ``+define+BCR_CHAIN_TR``. Bursa-TR's input stream and grants
+come from the vectors, its output ports drive Bursa-EQ's input ports directly,
+and the three blocks share one clock and one reset, which Bursa-TR's stimulus
+holds for the first four cycles. Bursa-TR's part of the testbench
+(``dv/chain3/tb_tr_stage.sv``) checks in every cycle what the Bursa-TR
+top-level testbench checks: the output beat or the idle output (``tdata``,
+``tuser``, ``tlast``), both records, ``o_g_tready``, ``o_irq`` where the
+model gives a level, and every APB response. Bursa-EQ's and Bursa-CR's
+outputs and APB responses are compared as in the chain of those two blocks
+(Bursa-EQ verification, Chain).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - build
+     - bursts
+     - listed in
+     - run by
+   * - ``chain3``
+     - 16 lanes, TR_W_MAX 32, TR_D 32
+     - 4
+     - ``dv/chain3/tests.txt``
+     - ``make test``
+   * - ``chain3_prod``
+     - production
+     - 8
+     - ``dv/chain3_prod/long.txt``
+     - ``make chain-prod``, outside CI
+
+The generator ``dv/chain3/chain3gen.py`` draws one burst after another
+through the Bursa-TR channel generator: root-raised-cosine pulses of
+roll-off 0.2 at two samples per symbol, Bursa-EQ's fiber and receiver front
+end with a draw of its own per burst, an offset in its own part of +-3 GHz,
+100 kHz linewidth, the nominal level and 12 dB SNR, with no sampling clock
+offset. Each burst arrives at a random time within 15 symbols of its
+granted time, with W = 16. The burst's symbols are laid out as the three
+specifications need them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - symbols
+     - content
+   * - 0 to D-1
+     - Bursa-TR's pattern, which is the head of the training
+   * - 0 to 511
+     - Bursa-EQ's training (T = 512) on both polarizations
+   * - 512 to 575
+     - Bursa-CR's sync word on both polarizations (S = 8)
+   * - 576 on
+     - 384 to 1,023 random QPSK symbols, and four more past the granted
+       length, so that the interpolator's last taps see signal
+
+Bursa-TR's port writes the pattern buffer and PAT_COMMIT, then reads back
+ID, PARAMS, the pattern, THR, LEVEL and SMOOTH, which keep their reset
+values. Its counters and STATUS are read after the last burst. Bursa-EQ and
+Bursa-CR are set up as in the two-block chain. Grants are spaced so that
+both later blocks find their engines idle, so every burst is solved and
+estimated.
+
+The three models are chained. Bursa-TR's cycle model gives its output beats
+and records. Those beats, cycle for cycle, are the input of Bursa-EQ's cycle
+model, whose output beats are the input of Bursa-CR's model. The estimate
+error and the symbol errors are scored as in the two-block chain and have no
+pass rule. The figures below were measured with seed 1 and are printed in
+the test log as FIGURE lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - ``chain3`` (``make test``)
+     - ``chain3_prod`` (``make chain-prod``)
+   * - Bursa-CR estimate error, RMS
+     - 1.783 MHz over 4 bursts
+     - 1.952 MHz over 8 bursts
+   * - largest estimate error of one burst
+     - 3.045 MHz
+     - 3.395 MHz
+   * - symbol errors after the sync word
+     - 6 of 6,106
+     - 5 of 11,042
+   * - every burst found at the true first symbol (model)
+     - 4 of 4
+     - 8 of 8
+   * - compare checks, all passed
+     - 15,330
+     - 11,264
+
+The 16-lane test takes about 22 s of processor time in the team simulator
+under ``make test``. Verilator's 16-lane build of the three blocks took 17
+minutes and 1.2 GB on two cores of a loaded machine (``tools/run_tests.py
+--sim verilator chain3``, as ``make test-verilator`` runs it), so CI runs this
+test in the team simulator only and ``make test-verilator`` runs it in
+Verilator, where it gives the same figures. ``make chain-prod`` built and ran
+the production test in 63 s of wall time on two cores, with a peak of 0.63 GB
+under an address-space limit of 10 GB.
+
+The chain holds Bursa-CR's ``i_m_tready`` high, writes no IRQ_EN and sends no
+refused grant, gap or reset within the traffic, so these are left to the
+blocks' own tests. Each build runs one seed at one SNR, so the figures are a
+check of the chain's function, not of the accuracy targets.
