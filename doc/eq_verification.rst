@@ -701,7 +701,8 @@ so a set of another burst still shows in those bits.
 
 The times of bmc_ci and bmc were measured by running sby on the task alone,
 those of short16 and cover16 while other work loaded the machine. bmc_ci took
-167 s when run again on that machine with the free values driven as below.
+167 s and bmc 518 s when run again on that machine with the free values driven
+as below, both passing.
 cover16 reaches a set leaving, a set of kind new and a
 set with reason busy, each in cycle 25. It runs with ``cover_assert``, so
 every assertion is also checked along the traces that reach the covers.
@@ -958,8 +959,9 @@ as in the filter proof.
 
 The times were measured by running sby on each task alone while one other
 proof ran, those of short16 and cover16 on a machine loaded with other work.
-sched64_ci took 479 s when run again on that machine with ``a_one_waiting``,
-and a run without it was no faster up to cycle 17. cover16 took 76 s in a second
+When run again on that machine with ``a_one_waiting``, sched64_ci took 479 s,
+cover64 157 s, wrap64 688 s and sched64 1,131 s, all passing, and a run of
+sched64_ci without it was no faster up to cycle 17. cover16 took 76 s in a second
 run, so it is left out of ``make formal``. The covers of a job's end are
 built in cover16 only (``COVER_END``), because no job ends within cover64's
 bound. The search grows by about 1.15 times with each cycle. A PDR run of
