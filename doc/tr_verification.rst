@@ -407,3 +407,151 @@ The chain holds Bursa-CR's ``i_m_tready`` high, writes no IRQ_EN and sends no
 refused grant, gap or reset within the traffic, so these are left to the
 blocks' own tests. Each build runs one seed at one SNR, so the figures are a
 check of the chain's function, not of the accuracy targets.
+
+Targets
+-------
+
+The targets of the Bursa-TR interface specification (Targets) are measured
+at the ports of ``bcr_tr_top`` by the tests in ``dv/tr/targets``. Each test
+replays vectors of the reference model through the top-level testbench of
+``dv/tr/top``, which compares every port with the model in every cycle, and
+``tb_tr_port_log`` is bound into that testbench to log the output beats, both
+records, the grants taken and every cycle without an input beat. The vectors
+and each window's channel truth are written by ``trtargets.py``, which builds
+its scenarios from the model's channel, cycle model and double-precision
+model. The post command ``trmeasure.py`` pairs each burst at the port with its
+window, checks its output cycles, start record and drift against the model,
+and measures the figure from the logged ports alone. A test of
+``tests.txt`` fails when its figure misses. The long parts only write theirs,
+and ``dv/tr/targets/trsum.py`` adds them up for ``make tr-targets``, which runs
+them on the production build in the team simulator and fails on a part that
+is missing, failed or cannot be read.
+
+The figures are taken as follows.
+
+* The timing error of a burst is ``m0 + Phi_B 2^-16`` minus the true time of
+  its first symbol, with m0 and Phi_B recovered from the start record's
+  ``offset`` and ``phase``. A burst has the exact start symbol when it is
+  found and the error is below half a symbol.
+* The latency of output symbol k is the cycle of its output beat minus the
+  cycle of the input beat that holds sample
+  ``floor(2 m0 + 2k + 2 Phi_(B+j))``. Phi_(B+j) is taken from the model,
+  which equals the port's phase at the first beat and its drift at the last.
+* The output level of a burst is ``20 log10(rms / LEVEL)``, with the rms
+  taken over its L symbols and the four real parts of each.
+* The timing error std of a point is compared with that of ``trfloat.py``
+  run on the same quantized samples, over the bursts that both time to the
+  exact start symbol. A point fails when only one of them times a burst.
+
+Bursts come from the model's channel with its random fiber, front end and
+carrier draws, so dispersion is uniform over 0 to 340 ps/nm and DGD over 0 to
+15 ps except where a DGD is named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - test
+     - stimulus
+     - figure
+   * - throughput
+     - ``tr/targets/l16/throughput_closest`` (``make test``), and
+       ``throughput_closest`` of ``tr/targets``, ``tr/targets/w32`` and
+       ``tr/targets/d32`` (``make tr-targets``)
+     - 24 grants (40 in the production build), W from 1 to TR_W_MAX, L from
+       D to D + 3 LANES - 1, each span TR_SPAN_GAP beats after the last one,
+       an input beat in every cycle
+     - in all four builds every grant taken and served, every burst's beats
+       in consecutive cycles, at least 3 idle output beats between bursts
+   * - latency
+     - ``tr/targets/latency`` (``make test``)
+     - 4 bursts, W = 128, D = 128, H = 8, L from 512 to 1,535, 16 dB,
+       clock offset up to 40 ppm
+     - 5,263 symbols, 54 to 55 cycles, limit 64
+   * - level
+     - ``tr/targets/level`` (``make test``)
+     - 6 bursts at -12 and 0 dB in turn, 20 dB, L = 640, LEVEL 128
+     - worst 0.19 dB, limit 0.5 dB
+   * - level
+     - ``level_sweep_128``, ``level_sweep_200`` (``make tr-targets``)
+     - 40 bursts each, input levels uniform over -12 to 0 dB, LEVEL 128 and
+       200
+     - worst 0.17 dB and 0.18 dB
+   * - detection
+     - ``detect_1`` to ``detect_10`` (``make tr-targets``)
+     - 100 bursts at 6 dB and 100 noise windows a part, W = 128, L = 256,
+       arrival uniform over +-128 symbols, levels uniform over -12 to 0 dB
+     - 1,000 of 1,000 bursts found with the exact start symbol (target
+       999), 0 of 1,000 noise windows found (target at most 1)
+   * - timing accuracy
+     - ``acc_snr8_1`` to ``acc_snr16_2`` (``make tr-targets``)
+     - 100 bursts a part, W = 64, L = 384, levels uniform over -12 to 0 dB
+     - in the table below
+
+The timing accuracy of ``make tr-targets``, with the error std against DGD at
+12 dB as a report without a limit (``acc_dgd0_1`` to ``acc_dgd15_2``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - bursts timed
+     - RTL std (symbol)
+     - model std
+     - ratio (limit 0.9 to 1.1)
+     - RTL mean (limit 0.02)
+   * - 8 dB
+     - 199 of 200
+     - 0.0547
+     - 0.0550
+     - 0.994
+     - +0.0018
+   * - 12 dB
+     - 200
+     - 0.0479
+     - 0.0481
+     - 0.996
+     - +0.0002
+   * - 16 dB
+     - 200
+     - 0.0440
+     - 0.0439
+     - 1.003
+     - +0.0003
+   * - 12 dB, DGD 0 ps
+     - 200
+     - 0.0466
+     - 0.0466
+     -
+     - -0.0009
+   * - 12 dB, DGD 5 ps
+     - 200
+     - 0.0471
+     - 0.0471
+     -
+     - -0.0096
+   * - 12 dB, DGD 10 ps
+     - 200
+     - 0.0564
+     - 0.0573
+     -
+     - -0.0001
+   * - 12 dB, DGD 15 ps
+     - 200
+     - 0.0445
+     - 0.0448
+     -
+     - +0.0040
+
+Every target was met in the runs above: ``make test`` of ``tr/targets`` in
+both simulators, and ``make tr-targets`` in one run with two jobs. One burst
+at 8 dB (``acc_snr8_2``, seq 22, at -11.9 dB with 10.8 ps of DGD) was found
+by neither the RTL, the bit-accurate model nor the double model, so it has no
+timing error and is left out of that point. It is a detection miss at 8 dB on
+the random channel, of a kind that none of the 1,000 bursts of the detection
+target showed at 6 dB.
+
+``make tr-targets`` took 7 minutes with two jobs and 773 s of CPU time in
+all, 25 s to 50 s a detection part and 22 s to 36 s an accuracy part. The production
+build of the testbench took 16 minutes to build in Verilator on one core, and
+``make test`` builds it for ``tr/targets`` as well as for ``tr/top``.
