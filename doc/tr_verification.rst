@@ -543,8 +543,8 @@ The timing accuracy of ``make tr-targets``, with the error std against DGD at
      -
      - +0.0040
 
-Every target was met in the runs above: ``make test`` of ``tr/targets`` in
-both simulators, and ``make tr-targets`` in one run with two jobs. One burst
+Every target was met in the runs above: the tests of ``tr/targets`` in both
+simulators, and ``make tr-targets`` in one run with two jobs. One burst
 at 8 dB (``acc_snr8_2``, seq 22, at -11.9 dB with 10.8 ps of DGD) was found
 by neither the RTL, the bit-accurate model nor the double model, so it has no
 timing error and is left out of that point. It is a detection miss at 8 dB on
@@ -553,5 +553,6 @@ target showed at 6 dB.
 
 ``make tr-targets`` took 7 minutes with two jobs and 773 s of CPU time in
 all, 25 s to 50 s a detection part and 22 s to 36 s an accuracy part. The production
-build of the testbench took 16 minutes to build in Verilator on one core, and
-``make test`` builds it for ``tr/targets`` as well as for ``tr/top``.
+build of the testbench took 16 minutes to build in Verilator on one core, so
+``make test`` runs ``latency`` and ``level`` in the team simulator only and
+leaves their Verilator runs to ``make test-verilator``.
