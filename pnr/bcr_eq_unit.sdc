@@ -31,8 +31,9 @@ set through_max 834
 # register, by unit: the crossing unit's outputs and the receiving unit's
 # inputs
 array set through_patterns {
-    bcr_eq_solve {box_u_taps_i_valid box_u_taps_i_p* box_u_taps_i_et*}
     bcr_eq_taps {i_valid i_p* i_et*}
+    bcr_eq_regs {o_tbl_req_valid o_tbl_req*}
+    bcr_eq_solve {box_u_taps_i_valid box_u_taps_i_p* box_u_taps_i_et* i_tbl_req_valid i_tbl_req*}
 }
 
 # ports of the block itself, where the unit has them, and the reset on its
