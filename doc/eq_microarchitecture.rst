@@ -284,10 +284,11 @@ the cycle in which they leave the kept copies and the store of bcr_eq_gj, and
 its output is shifted in the cycle that writes it back into the store, so
 both of its boundaries lie inside paths of nearly a full period.
 
-The start of the taps crosses bcr_eq_solve without a register, because the
-taps start in the cycle in which the later of the elimination result and P
-arrives. Its ports get the figures of a path through a unit, which give the
-rest of bcr_eq_solve 417 ps and bcr_eq_taps what is left of the period.
+Two paths cross a unit without a register, and their ports get the figures
+of a path through a unit. The start of the taps crosses bcr_eq_solve, because
+the taps start in the cycle in which the later of the elimination result and
+P arrives. A TBL_CMD write crosses bcr_eq_regs, which passes the command to
+the table in the cycle of the APB access.
 
 .. list-table::
    :header-rows: 1
@@ -300,6 +301,10 @@ rest of bcr_eq_solve 417 ps and bcr_eq_taps what is left of the period.
      - the start, P and E_t of bcr_eq_taps
      - ``i_p_valid``, ``i_p``, ``i_et`` and the valid of bcr_eq_gj
      - bcr_eq_taps (``i_valid``, ``i_p``, ``i_et``)
+   * - bcr_eq_regs
+     - ``o_tbl_req_valid``, ``o_tbl_req``
+     - APB inputs
+     - bcr_eq_solve (``i_tbl_req_valid``, ``i_tbl_req``)
 
 Ports that are also ports of the block (the AXI4-Stream input in
 bcr_eq_ingress, the output stream and the record in bcr_eq_fir, the APB port
