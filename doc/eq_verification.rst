@@ -17,8 +17,8 @@ checks=<n>`` only when it compared n items and found no difference. ``make
 test`` and CI run them like the tests of Bursa-CR (Verification, CI targets):
 all in the team simulator, and in Verilator those of the production builds.
 The Verilator runs of the other builds are left to ``make test-verilator``,
-and the 200-burst accuracy tests (``dv/eq/top/long.txt``) to ``make
-test-long``.
+and the 200-burst accuracy tests (``dv/eq/top/long.txt``) and every test but
+the first of each other build to ``make test-long``.
 
 Unit testbenches
 ----------------

@@ -59,8 +59,9 @@ CI targets
 is not part of CI. Neither are ``make test-long``, which runs the tests of the
 ``long.txt`` files beside the ``tests.txt`` files in both simulators (the
 200-burst accuracy tests of both blocks, ``top/accuracy`` and
-``eq/top/acc_*``; CI runs ``top/accuracy_short`` and ``eq/top/acc_short``
-with 50 bursts a point instead), and ``make test-verilator``, which runs the
+``eq/top/acc_*``, for which CI runs ``top/accuracy_short`` and
+``eq/top/acc_short`` with 50 bursts a point instead, every test but the first
+of each non-production build, and ``top/soak`` and ``top/result_pile``), and ``make test-verilator``, which runs the
 Verilator runs that ``make test`` leaves out. The README (Using it) lists
 what CI leaves to these targets and why.
 
