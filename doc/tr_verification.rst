@@ -7,6 +7,54 @@ planted faults below. The proofs run SymbiYosys on the RTL at small sizes,
 and the same checkers are bound into the unit testbenches, where they run at
 every build's parameters in both simulators.
 
+Testbenches
+-----------
+
+The top-level testbench (``dv/tr/top/tb.sv``) drives bcr_tr_top with vectors
+that the bit-accurate model writes before each run (``dv/tr/model/trgen.py``)
+and compares every output beat, ``tuser`` field, ``tlast``, both records,
+``o_g_tready``, every APB response and the interrupt with the model at their
+cycles. The input comes from the channel model at two samples per symbol.
+
+.. list-table::
+   :header-rows: 1
+
+   * - folder
+     - build
+     - tests
+   * - ``tr/top``
+     - production
+     - mid_window, window_edges, alignment, closest, long_burst, levels,
+       dgd15, disp340, settings_write, reset_mid, not_sent, refusals, apb,
+       random_1
+   * - ``tr/top_l16``
+     - 16 lanes, TR_W_MAX 32, D 32
+     - the same cases with grant_queue, short_burst, clipped, drift_limit,
+       gaps, random_2, random_3 and rand_init (a reset in mid-burst from a
+       random start)
+   * - ``tr/top_w32``, ``tr/top_d32``
+     - TR_W_MAX 32, D 32
+     - closest and mid_window, mid_window and levels
+   * - ``tr/targets``, ``tr/targets/l16``
+     - production, 16 lanes
+     - latency, level, throughput_closest (Targets)
+
+Each unit has a testbench of its own under ``dv/tr/unit`` whose vectors come
+from a model of the unit's part of the specification: ingress (grant checks
+and their order, the queue, spans, the hand-over cycle, the delay line),
+detect (window edges, peaks at beat boundaries, levels, windows back to back,
+the fine offset), timing (trace, determinant and weak beats, the drift limit
+both ways, H = 1 and 8, not-found bursts, closest spacing), interp (every
+shift and phase, gains and saturation, the longest burst), egress (framing,
+partial beats, records) and regs (every register, errors, W1C, counters).
+Every folder has a test with a reset in mid-traffic and one from a random
+start.
+
+``make test`` runs every folder in the team simulator and the 16-lane folders
+in Verilator, which gives Bursa-TR's coverage. The Verilator runs of the
+other builds are under ``make test-verilator``, and the detector's production
+test under ``make test-long``.
+
 Proofs
 ------
 
