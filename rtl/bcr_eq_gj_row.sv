@@ -6,13 +6,13 @@ module bcr_eq_gj_row
 ) (
     input  logic                   i_clk,
     input  logic                   i_rst_n,
+    input  logic                   i_write,
     input  logic                   i_mul_en,
     input  logic                   i_sub_en,
-    input  gj_m_t                  i_pivot,
-    input  gj_m_t     [COPIES-1:0] i_col,
-    input  gj_m_t     [DIM:0]      i_pivot_row,
     input  gj_m_t     [DIM:0]      i_row,
-    output gj_m_t     [DIM:0]      o_row
+    input  gj_m_t     [DIM:0]      i_pivot_row,
+    output gj_m_t     [DIM:0]      o_row,
+    output gj_m_t     [DIM:0]      o_store
 );
 
   typedef logic signed [GJ_PROD_W-1:0] prod_t;
@@ -48,10 +48,33 @@ module bcr_eq_gj_row
     return part_t'(high) * part_t'(value);
   endfunction
 
-  // lanes served by each copy of the row's pivot-column entry
+  // lanes served by each copy of the pivot and of the row's pivot-column entry
   function automatic int copy_of(input int lane);
     return lane * COPIES / (DIM + 1);
   endfunction
+
+  // store row and operand copies
+  // The row keeps its own entries of the in-place store and its own copy of the pivot row, both
+  // written in the load and write-back cycles of bcr_eq_gj, so that the products start from
+  // registers of the row. The pivot and the pivot-column entry each drive every lane, so they
+  // are kept in COPIES registers, loaded with the same value and kept apart in synthesis.
+  gj_m_t [DIM:0] store_r;
+  gj_m_t [DIM:1] pivot_row_r;
+  (* keep *)
+  gj_m_t [COPIES-1:0] pivot_copy_r;
+  (* keep *)
+  gj_m_t [COPIES-1:0] col_copy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_write) begin
+      store_r      <= i_row;
+      pivot_row_r  <= i_pivot_row[DIM:1];
+      pivot_copy_r <= {COPIES{i_pivot_row[0]}};
+      col_copy_r   <= {COPIES{i_row[0]}};
+    end
+  end
+
+  assign o_store = store_r;
 
   // products
   part_t a_low_r[DIM+1];
@@ -63,13 +86,13 @@ module bcr_eq_gj_row
 
   always_comb begin
     for (int l = 0; l <= DIM; l++) begin
-      a_operand[l] = (l == 0) ? '0 : i_row[l];
+      a_operand[l] = (l == 0) ? '0 : store_r[l];
       if (l == 0) begin
-        b_operand[l] = i_pivot_row[DIM];
+        b_operand[l] = pivot_row_r[DIM];
       end else if (l == DIM) begin
         b_operand[l] = '0;
       end else begin
-        b_operand[l] = i_pivot_row[l];
+        b_operand[l] = pivot_row_r[l];
       end
     end
   end
@@ -77,10 +100,10 @@ module bcr_eq_gj_row
   always_ff @(posedge i_clk) begin
     if (i_mul_en) begin
       for (int l = 0; l <= DIM; l++) begin
-        a_low_r[l]  <= low_part(i_pivot[LOW_W-1:0], a_operand[l]);
-        a_high_r[l] <= high_part(i_pivot[GJ_W-1:LOW_W], a_operand[l]);
-        b_low_r[l]  <= low_part(i_col[copy_of(l)][LOW_W-1:0], b_operand[l]);
-        b_high_r[l] <= high_part(i_col[copy_of(l)][GJ_W-1:LOW_W], b_operand[l]);
+        a_low_r[l]  <= low_part(pivot_copy_r[copy_of(l)][LOW_W-1:0], a_operand[l]);
+        a_high_r[l] <= high_part(pivot_copy_r[copy_of(l)][GJ_W-1:LOW_W], a_operand[l]);
+        b_low_r[l]  <= low_part(col_copy_r[copy_of(l)][LOW_W-1:0], b_operand[l]);
+        b_high_r[l] <= high_part(col_copy_r[copy_of(l)][GJ_W-1:LOW_W], b_operand[l]);
       end
     end
   end
@@ -123,6 +146,8 @@ module bcr_eq_gj_row
   end
 
   // leading-sign shift to GJ_W bits
+  // The shifted row leaves the row unregistered. bcr_eq_gj turns it and writes it into the store
+  // of the row above in the same cycle, with no logic but the load select on the way.
   logic [GJ_SHIFT_W-1:0] row_nb;
 
   assign row_nb = GJ_SHIFT_W'(bit_length(mag_or_r));
@@ -150,8 +175,9 @@ module bcr_eq_gj_row
     end
   end
 
-  property p_col_copies;
-    @(posedge i_clk) disable iff (!i_rst_n) i_mul_en |-> i_col == {COPIES{i_row[0]}};
+  property p_copies;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        i_mul_en |-> col_copy_r == {COPIES{store_r[0]}} && pivot_copy_r == {COPIES{pivot_copy_r[0]}};
   endproperty
 
   property p_product_headroom;
@@ -162,8 +188,8 @@ module bcr_eq_gj_row
     @(posedge i_clk) disable iff (!i_rst_n) i_sub_en |=> &norm_fits && (int'(row_nb) < GJ_PROD_W);
   endproperty
 
-  a_col_copies :
-  assert property (p_col_copies);
+  a_copies :
+  assert property (p_copies);
   a_product_headroom :
   assert property (p_product_headroom);
   a_shift_range :
