@@ -36,6 +36,23 @@ array set through_patterns {
     bcr_eq_solve {box_u_taps_i_valid box_u_taps_i_p* box_u_taps_i_et* i_tbl_req_valid i_tbl_req*}
 }
 
+# The shifted rows of bcr_eq_gj are written back through the rest without a
+# register, each into the store of the row above and into the pivot row copy
+# of every row. The shift in the row takes the first part of the period, the
+# load select and the wires of the rest the middle, and the row's own write
+# select the last 417 ps.
+set shift_max $through_max
+set store_max [expr {$clock_period - $unit_in_max}]
+
+array set shift_patterns {
+    bcr_eq_gj_row {o_row*}
+    bcr_eq_gj {box_*_o_row*}
+}
+array set store_patterns {
+    bcr_eq_gj_row {i_row* i_pivot_row*}
+    bcr_eq_gj {box_*_i_row* box_*_i_pivot_row*}
+}
+
 # ports of the block itself, where the unit has them, and the reset on its
 # way to a sub-module laid out apart
 set block_patterns {
@@ -60,6 +77,12 @@ set through_ports {}
 if {[info exists through_patterns($unit)]} {
     set through_ports [port_names $through_patterns($unit)]
 }
+set shift_ports {}
+set store_ports {}
+if {[info exists shift_patterns($unit)]} {
+    set shift_ports [port_names $shift_patterns($unit)]
+    set store_ports [port_names $store_patterns($unit)]
+}
 
 foreach port [all_inputs -no_clocks] {
     if {[get_name $port] in $block_ports} {
@@ -67,6 +90,12 @@ foreach port [all_inputs -no_clocks] {
         set_input_delay -min $port_in_min -clock core_clk $port
     } elseif {[get_name $port] in $through_ports} {
         set_input_delay -max $through_max -clock core_clk -reference_pin $unit_reference $port
+        set_input_delay -min $unit_in_min -clock core_clk -reference_pin $unit_reference $port
+    } elseif {[get_name $port] in $shift_ports} {
+        set_input_delay -max $shift_max -clock core_clk -reference_pin $unit_reference $port
+        set_input_delay -min $unit_in_min -clock core_clk -reference_pin $unit_reference $port
+    } elseif {[get_name $port] in $store_ports} {
+        set_input_delay -max $store_max -clock core_clk -reference_pin $unit_reference $port
         set_input_delay -min $unit_in_min -clock core_clk -reference_pin $unit_reference $port
     } else {
         set_input_delay -max $unit_in_max -clock core_clk -reference_pin $unit_reference $port
@@ -79,6 +108,12 @@ foreach port [all_outputs] {
         set_output_delay -min $port_out_min -clock core_clk $port
     } elseif {[get_name $port] in $through_ports} {
         set_output_delay -max [expr {$clock_period - $through_max}] -clock core_clk -reference_pin $unit_reference $port
+        set_output_delay -min $unit_out_min -clock core_clk -reference_pin $unit_reference $port
+    } elseif {[get_name $port] in $shift_ports} {
+        set_output_delay -max [expr {$clock_period - $shift_max}] -clock core_clk -reference_pin $unit_reference $port
+        set_output_delay -min $unit_out_min -clock core_clk -reference_pin $unit_reference $port
+    } elseif {[get_name $port] in $store_ports} {
+        set_output_delay -max [expr {$clock_period - $store_max}] -clock core_clk -reference_pin $unit_reference $port
         set_output_delay -min $unit_out_min -clock core_clk -reference_pin $unit_reference $port
     } else {
         set_output_delay -max $unit_out_max -clock core_clk -reference_pin $unit_reference $port
