@@ -38,10 +38,11 @@ array set through_patterns {
 
 # The shifted rows of bcr_eq_gj are written back through the rest without a
 # register, each into the store of the row above and into the pivot row copy
-# of every row. The shift in the row takes the first part of the period, the
-# load select and the wires of the rest the middle, and the row's own write
-# select the last 417 ps.
-set shift_max $through_max
+# of every row. The row's shift is valid at 1250 ps, the rest's load select
+# and wires take the next 416 ps, and the row's write select the last 417 ps.
+# At 834 ps synthesis found the shift out of reach, by its estimate with the
+# margin, and relaxed the clock of the whole row.
+set shift_max 1250
 set store_max [expr {$clock_period - $unit_in_max}]
 
 array set shift_patterns {
