@@ -171,6 +171,7 @@ class TrChannel:
                            dispersion=draw.dispersion, offset_hz=draw.offset)
         truth.sigma2 = sigma2
         truth.symbols = symbols
+        truth.theta = phases[2 * SPAN:2 * SPAN + count]
         self.truths.append(truth)
         return truth
 

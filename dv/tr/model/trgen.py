@@ -66,7 +66,7 @@ class Scenario:
         return g
 
     def burst(self, t0, half, length, arrival=None, level_db=None, snr_db=20.0, ppm=0.0,
-              draw=None, clip_gain=1.0, pattern=None, grant=True, **grant_kw):
+              draw=None, clip_gain=1.0, pattern=None, symbols=None, grant=True, **grant_kw):
         """a burst arriving at T0 + arrival (symbols), its grant, noise over its whole span"""
         if arrival is None:
             arrival = self.rng.uniform(-half + 0.5, half - 0.5)
@@ -77,7 +77,7 @@ class Scenario:
         start = self.epoch * self.p.lanes + t0 + arrival
         spec = tc.BurstSpec(start=start, length=length + 4, pattern=pattern, level_db=level_db,
                             snr_db=snr_db, ppm=ppm, draw=draw, clip_gain=clip_gain,
-                            noise_margin=2 * half + 2 * self.p.lanes)
+                            noise_margin=2 * half + 2 * self.p.lanes, symbols=symbols)
         truth = self.ch.add_burst(spec)
         if grant:
             self.grant(t0, half, length, **grant_kw)
