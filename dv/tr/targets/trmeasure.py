@@ -9,9 +9,11 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 import trparams  # noqa: E402
+import treq  # noqa: E402
 
 LATENCY_LIMIT = 64
 LEVEL_LIMIT_DB = 0.5
+LOSS_LIMIT_DB = 0.5
 
 
 class MeasureError(Exception):
@@ -205,6 +207,33 @@ def accuracy(p, info, pairs):
     return dict(rows=rows), text, []
 
 
+def endtoend(p, info, pairs, folder, check):
+    """the equalizer's double model on each burst at the port and on its ideally timed symbols"""
+    truth = np.load(folder / "endtoend.npz")
+    rows = []
+    for w, b in pairs:
+        k = w["index"]
+        parts = truth["symbols"][k].astype(float)
+        sent, theta = parts[:, 0] + 1j * parts[:, 1], truth["theta"][k]
+        rtl = treq.output_snr(symbols(p, b, w["length"]), truth["training"], sent, theta)
+        ideal = treq.output_snr(truth["ideal"][k].astype(np.int64), truth["training"], sent, theta)
+        rows.append(dict(seq=w["seq"], found=bool(b["srec"]["found"]), error=b.get("error"),
+                         ppm=w["ppm"], rtl_db=rtl, ideal_db=ideal))
+    loss = np.array([r["ideal_db"] - r["rtl_db"] for r in rows])
+    exact = sum(1 for r in rows if r["error"] is not None and abs(r["error"]) < 0.5)
+    text = (f"partial: {len(rows)} bursts of {pairs[0][0]['length']} symbols at "
+            f"{info['snr_db']:g} dB, {info['ppm']:g} ppm, {exact} with the exact start symbol, "
+            f"output SNR ideal {np.mean([r['ideal_db'] for r in rows]):.3f} dB, "
+            f"RTL {np.mean([r['rtl_db'] for r in rows]):.3f} dB, loss {loss.mean():+.3f} dB "
+            f"(per burst {loss.min():+.3f} to {loss.max():+.3f})")
+
+    # the long parts are judged together by trsum.py
+    misses = []
+    if check and abs(loss.mean()) > LOSS_LIMIT_DB:
+        misses.append(f"mean loss {loss.mean():+.3f} dB against ideal timing (limit {LOSS_LIMIT_DB})")
+    return dict(rows=rows), text, misses
+
+
 def main():
     parser = argparse.ArgumentParser(description="Bursa-TR target figures from the port log")
     parser.add_argument("build", type=Path)
@@ -218,13 +247,16 @@ def main():
         case = info["case"]
         if case == "throughput":
             figure, text, misses = throughput(p, info, pairs, grants, stops)
+        elif case == "endtoend":
+            figure, text, misses = endtoend(p, info, pairs, args.build, args.check)
         else:
             figure, text, misses = globals()[case](p, info, pairs)
     except (OSError, KeyError, ValueError, MeasureError) as error:
         print(f"MEASURE ERROR {args.build.name}: {error}")
         return 1
     figure.update(case=case, build=info["build"], seed=info["seed"], snr_db=info["snr_db"],
-                  dgd_ps=info["dgd_ps"], cycles=info["cycles"], misses=misses)
+                  dgd_ps=info["dgd_ps"], ppm=info.get("ppm", 0.0), cycles=info["cycles"],
+                  misses=misses)
     (args.build / "figure.json").write_text(json.dumps(figure))
     print(f"FIGURE {case} {info['build']} seed {info['seed']}: {text}")
     for miss in misses:

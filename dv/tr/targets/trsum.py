@@ -16,6 +16,9 @@ ACCURACY_SNRS = (8.0, 12.0, 16.0)
 STD_RATIO = 0.10
 MEAN_LIMIT = 0.02
 DGD_POINTS = (0.0, 5.0, 10.0, 15.0)
+ENDTOEND_BURSTS = 200
+ENDTOEND_POINTS = ((12.0, 0.0), (16.0, 0.0), (12.0, 20.0), (16.0, 20.0))
+LOSS_LIMIT_DB = 0.5
 
 
 def listed_parts():
@@ -106,12 +109,37 @@ def accuracy(figures):
     return misses
 
 
+def endtoend(figures):
+    parts = [f for f in figures.values() if f["case"] == "endtoend"]
+    misses = []
+    print("end to end, the equalizer's double model at T = 256, M = 16 (output SNR in dB)")
+    print("  SNR dB  ppm  bursts  exact  ideal   RTL     loss    per burst")
+    for snr, ppm in ENDTOEND_POINTS:
+        rows = [r for f in parts if f["snr_db"] == snr and f["ppm"] == ppm for r in f["rows"]]
+        name = f"end to end {snr:g} dB, {ppm:g} ppm"
+        if not rows:
+            misses.append(f"{name}: no bursts")
+            continue
+        ideal = np.array([r["ideal_db"] for r in rows])
+        rtl = np.array([r["rtl_db"] for r in rows])
+        loss = ideal - rtl
+        timed = sum(1 for r in rows if exact(r["error"]))
+        print(f"  {snr:6g}  {ppm:3g}  {len(rows):6d}  {timed:5d}  {ideal.mean():6.3f}  "
+              f"{rtl.mean():6.3f}  {loss.mean():+6.3f}  {loss.min():+.3f} to {loss.max():+.3f}")
+        if len(rows) != ENDTOEND_BURSTS:
+            misses.append(f"{name}: {len(rows)} bursts, {ENDTOEND_BURSTS} needed")
+        if abs(loss.mean()) > LOSS_LIMIT_DB:
+            misses.append(f"{name}: mean loss {loss.mean():+.3f} dB against ideal timing "
+                          f"(limit {LOSS_LIMIT_DB})")
+    return misses
+
+
 def main():
     parser = argparse.ArgumentParser(description="sums the seeded parts of make tr-targets")
     parser.add_argument("folder", type=Path, help="the run's folder of dv/tr/targets tests")
     args = parser.parse_args()
     figures, problems = load(args.folder, listed_parts())
-    misses = problems + detection(figures) + accuracy(figures)
+    misses = problems + detection(figures) + accuracy(figures) + endtoend(figures)
     for miss in misses:
         print(f"MISS {miss}")
     print("tr-targets: " + ("all targets met" if not misses else f"{len(misses)} misses"))

@@ -7,10 +7,12 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
+import trchannel  # noqa: E402
 import trfloat  # noqa: E402
 import trgen  # noqa: E402
 import trmodel as tm  # noqa: E402
 import trparams  # noqa: E402
+import treq  # noqa: E402
 
 
 class Plan:
@@ -21,9 +23,11 @@ class Plan:
         self.sc.gaps = ()
         self.p = p
         self.windows = []
+        self.truths = []
 
     def burst(self, t0, half, length, **kw):
         truth = self.sc.burst(t0, half, length, **kw)
+        self.truths.append(truth)
         self.windows.append(dict(kind="burst", t0=t0, half=half, length=length, start=truth.start,
                                  first=truth.first, level_db=truth.level_db,
                                  snr_db=truth.snr_db, dgd=truth.dgd, ppm=truth.ppm))
@@ -130,24 +134,67 @@ def case_accuracy(plan, count, snr_db, dgd_ps=None):
     return plan.end()
 
 
+def endtoend_length(p, beats):
+    return beats * p.lanes if beats else treq.TRAINING + treq.PAYLOAD
+
+
+def case_endtoend(plan, count, snr_db, ppm, beats):
+    """the equalizer's training at the head of each burst, Bursa-TR's pattern its first D symbols;
+    the clock offset changes sign from burst to burst"""
+    p, sc = plan.p, plan.sc
+    sc.program()
+    plan.training = np.concatenate([sc.pattern,
+                                    trchannel.random_pattern(sc.rng, treq.TRAINING - p.d)])
+    head = np.stack(trchannel.nibbles_to_symbols(plan.training))
+    half = min(p.w_max, 64)
+    length = endtoend_length(p, beats)
+    t = trgen.first_t0(p, half)
+    for k in range(count):
+        if k:
+            t = plan.next_t0(half)
+        payload = sc.ch.qpsk(length + 4 - treq.TRAINING)
+        plan.burst(t, half, length, level_db=float(sc.rng.uniform(-12, 0)), snr_db=snr_db,
+                   ppm=ppm if k % 2 == 0 else -ppm, symbols=np.concatenate([head, payload], axis=1),
+                   arrival=float(sc.rng.uniform(-half + 1, half - 1)))
+    return plan.end()
+
+
+def write_ideal(plan, out):
+    """the ideally timed symbols of every burst and the truth that the output SNR needs"""
+    ideal, symbols, theta = [], [], []
+    for w, truth in zip(plan.windows, plan.truths):
+        length = w["length"]
+        ideal.append(treq.ideal(plan.sc.ch.wave, truth, length).astype(np.int16))
+        sent = truth.symbols[:, :length]
+        symbols.append(np.stack([sent.real, sent.imag], axis=1).astype(np.int8))
+        theta.append(truth.theta[:length])
+    np.savez(Path(out) / "endtoend.npz", training=plan.training, ideal=np.stack(ideal),
+             symbols=np.stack(symbols), theta=np.stack(theta))
+
+
 SHAPES = {
-    "throughput": lambda p: (p.w_max, p.d + 3 * p.lanes),
-    "latency": lambda p: (p.w_max, 24 * p.lanes),
-    "level": lambda p: (min(p.w_max, 64), 10 * p.lanes),
-    "detect": lambda p: (p.w_max, 4 * p.lanes),
-    "accuracy": lambda p: (min(p.w_max, 64), 6 * p.lanes),
+    "throughput": lambda p, args: (p.w_max, p.d + 3 * p.lanes),
+    "latency": lambda p, args: (p.w_max, 24 * p.lanes),
+    "level": lambda p, args: (min(p.w_max, 64), 10 * p.lanes),
+    "detect": lambda p, args: (p.w_max, 4 * p.lanes),
+    "accuracy": lambda p, args: (min(p.w_max, 64), 6 * p.lanes),
+    "endtoend": lambda p, args: (min(p.w_max, 64), endtoend_length(p, args.beats)),
 }
 
 
 def generate(args):
     p = trparams.build(args.build)
     windows = args.count * (2 if args.case == "detect" else 1)
-    half, length = SHAPES[args.case](p)
+    half, length = SHAPES[args.case](p, args)
     size = estimate_cycles(p, windows, half, length, gap=4)
     name = f"targets {args.case} {args.build} {args.snr} {args.dgd}"
+    if args.case == "endtoend":
+        name += f" {args.ppm} {args.beats}"
     plan = Plan(p, args.seed, name, size)
     if args.case == "accuracy":
         end = case_accuracy(plan, args.count, args.snr, args.dgd)
+    elif args.case == "endtoend":
+        end = case_endtoend(plan, args.count, args.snr, args.ppm, args.beats)
     elif args.case == "level":
         end = case_level(plan, args.count, args.level, args.sweep)
     else:
@@ -159,13 +206,15 @@ def generate(args):
     stim.rst_n, stim.valid = stim.rst_n[:end], stim.valid[:end]
     stim.samples = stim.samples[:, :end * p.spb]
     model = tm.write_vectors(stim, args.out)
+    if args.case == "endtoend":
+        write_ideal(plan, args.out)
 
     # windows and model results by grant time, which rises through a scenario
-    by_t0 = {w["t0"]: w for w in plan.windows}
+    by_t0 = {w["t0"]: dict(w, index=k) for k, w in enumerate(plan.windows)}
     table = []
     for b in model.bursts:
         g = b["grant"]
-        w = dict(by_t0.pop(g.start))
+        w = by_t0.pop(g.start)
         w.update(seq=b["seq"], src=g.src, epoch=b["epoch"], found=bool(b["found"]), m0=b["m0"],
                  phi=[int(v) for v in b["phi"]], level=b["level"], smooth=b["half"],
                  out_cycles=[int(c) for c in b["out_cycles"]], dropped=bool(b.get("dropped")))
@@ -180,6 +229,7 @@ def generate(args):
     if by_t0:
         raise tm.ModelError(f"{len(by_t0)} windows without a burst in the model")
     info = dict(case=args.case, build=args.build, seed=args.seed, snr_db=args.snr, dgd_ps=args.dgd,
+                ppm=args.ppm,
                 cycles=stim.cycles, refused=len(model.refused), gaps=int((stim.valid == 0).sum()),
                 windows=table)
     (Path(args.out) / "windows.json").write_text(json.dumps(info))
@@ -194,7 +244,11 @@ def main():
     parser.add_argument("--build", default="prod", choices=sorted(trparams.BUILDS))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, required=True, help="bursts, or bursts and noise windows each")
-    parser.add_argument("--snr", type=float, default=12.0, help="accuracy: Es/N0 in dB")
+    parser.add_argument("--snr", type=float, default=12.0, help="accuracy, endtoend: Es/N0 in dB")
+    parser.add_argument("--ppm", type=float, default=0.0,
+                        help="endtoend: sampling clock offset in ppm, its sign alternating")
+    parser.add_argument("--beats", type=int, default=None,
+                        help="endtoend: burst length in beats, T + 2,048 symbols if absent")
     parser.add_argument("--dgd", type=float, default=None, help="accuracy: DGD in ps, random if absent")
     parser.add_argument("--level", type=int, default=None, help="level: LEVEL written, reset value if absent")
     parser.add_argument("--sweep", action="store_true", help="level: input levels uniform over -12 to 0 dB")
