@@ -80,7 +80,7 @@ TEST_TIMEOUT ?= 900
 # other builds, the production ones included, to make test-verilator
 TR_VERILATOR_LATER := tr/top tr/top_w32 tr/top_d32 tr/unit/*/d32 tr/unit/ingress/[!l]* \
 	tr/unit/egress/[!l]* tr/unit/regs/[!l]* tr/unit/interp/[!l]* tr/unit/timing/[!l]* \
-	tr/targets/latency tr/targets/level tr/targets/w32 tr/targets/d32
+	tr/targets/latency tr/targets/level tr/targets/endtoend_short tr/targets/w32 tr/targets/d32
 
 # the test folders whose Verilator runs make test (and so CI) leaves to make test-verilator, for
 # the time their builds take on a small machine: the chain and every build of a unit or top level
