@@ -1,7 +1,8 @@
 module bcr_delay_line #(
     parameter int WIDTH = 8,
     parameter int DELAY = 8,
-    parameter int BANK_DEPTH = 128
+    parameter int BANK_DEPTH = 128,
+    parameter int ROW_COPY_W = 0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -20,6 +21,11 @@ module bcr_delay_line #(
   localparam int SHORT_DEPTH = (BANKS > 0) ? DELAY / BANKS : 0;
   localparam int LONG_BANKS = (BANKS > 0) ? DELAY % BANKS : 0;
   localparam int WORD_W = WIDTH + 1;
+
+  // A bank of more than one row of tiles selects the row of every read bit
+  // with one register. ROW_COPY_W above zero gives each group of that many
+  // bits its own copy of it, 0 keeps the single register.
+  localparam int ROW_COPIES = (ROW_COPY_W > 0) ? (WORD_W + ROW_COPY_W - 1) / ROW_COPY_W : 1;
 
   if (DELAY < 2) begin : g_bad_delay
     $error("bcr_delay_line: DELAY %0d is under 2", DELAY);
@@ -85,9 +91,10 @@ module bcr_delay_line #(
     // the first reset edge. A read never meets the write, so the ram needs no
     // bypass register.
     bcr_ram_1r1w #(
-        .WIDTH (WORD_W),
-        .DEPTH (DEPTH),
-        .BYPASS(1'b0)
+        .WIDTH     (WORD_W),
+        .DEPTH     (DEPTH),
+        .BYPASS    (1'b0),
+        .ROW_COPIES(ROW_COPIES)
     ) u_ram (
         .i_clk  (i_clk),
         .i_we   (i_rst_n),

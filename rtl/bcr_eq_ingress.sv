@@ -55,6 +55,11 @@ module bcr_eq_ingress
   localparam int LINE_DELAY = DELAY - 2;
   localparam int LINE_BANK_DEPTH = 256;
 
+  // Each tile column of a delay-line bank takes its own copy of the ram's
+  // read-row register, because the single register reached every bit of
+  // o_dl_data through a deep buffer tree.
+  localparam int LINE_ROW_COPY_W = 64;
+
   if ((1 << LANE_SHIFT) != LANES) begin : g_bad_lanes
     $error("bcr_eq_ingress: LANES %0d is not a power of two", LANES);
   end
@@ -89,7 +94,8 @@ module bcr_eq_ingress
       .SEQUENCE_W(EQ_SEQ_W),
       .SLOT_COUNT(EQ_SLOTS),
       .HEAD_W    (BEAT_IDX_W),
-      .SIDE_W    ($bits(eq_side_t))
+      .SIDE_W    ($bits(eq_side_t)),
+      .ROW_COPY_W(LINE_ROW_COPY_W)
   ) u_front (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),

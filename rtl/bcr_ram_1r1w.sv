@@ -2,7 +2,8 @@ module bcr_ram_1r1w #(
     parameter int WIDTH  = 64,
     parameter int DEPTH  = 64,
     parameter int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-    parameter bit BYPASS = 1'b1
+    parameter bit BYPASS = 1'b1,
+    parameter int ROW_COPIES = 1
 ) (
     input  logic              i_clk,
     input  logic              i_we,
@@ -25,6 +26,7 @@ module bcr_ram_1r1w #(
   localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int PAD_WIDTH = COLS * TILE_WIDTH;
   localparam int ADDR_PAD_W = ((ADDR_W > TILE_ADDR_W) ? ADDR_W : TILE_ADDR_W) + 1;
+  localparam int ROW_GROUP_W = (WIDTH + ROW_COPIES - 1) / ROW_COPIES;
 
   logic [WIDTH-1:0] array_rdata;
 
@@ -120,7 +122,7 @@ module bcr_ram_1r1w #(
 
     if (ROWS == 1) begin : g_one_row
       assign array_rdata = row_rdata[0][WIDTH-1:0];
-    end else begin : g_rows
+    end else if (ROW_COPIES == 1) begin : g_rows
       logic [ROW_W-1:0] rd_row_r;
 
       always_ff @(posedge i_clk) begin
@@ -130,6 +132,22 @@ module bcr_ram_1r1w #(
       end
 
       assign array_rdata = row_rdata[rd_row_r][WIDTH-1:0];
+    end else begin : g_row_copies
+      // The row select reaches every bit of the read data. Each group of
+      // ROW_GROUP_W bits has its own copy of the register, kept apart in
+      // synthesis so that the copy is placed among its loads.
+      (* keep *)
+      logic [ROW_COPIES-1:0][ROW_W-1:0] rd_row_r;
+
+      always_ff @(posedge i_clk) begin
+        if (i_re) begin
+          rd_row_r <= {ROW_COPIES{ROW_W'(raddr_pad >> TILE_ADDR_W)}};
+        end
+      end
+
+      for (genvar bit_index = 0; bit_index < WIDTH; bit_index++) begin : g_bit
+        assign array_rdata[bit_index] = row_rdata[rd_row_r[bit_index/ROW_GROUP_W]][bit_index];
+      end
     end
   end
 
@@ -137,6 +155,8 @@ module bcr_ram_1r1w #(
   initial begin
     assert (WIDTH > 0 && DEPTH > 1)
     else $error("bcr_ram_1r1w: bad shape %0d x %0d", DEPTH, WIDTH);
+    assert (ROW_COPIES > 0 && (ROW_COPIES - 1) * ROW_GROUP_W < WIDTH)
+    else $error("bcr_ram_1r1w: %0d row copies for %0d bits", ROW_COPIES, WIDTH);
   end
 
 `ifdef FORMAL

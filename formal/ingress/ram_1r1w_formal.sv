@@ -2,7 +2,8 @@ module bcr_ram_1r1w #(
     parameter int WIDTH  = 64,
     parameter int DEPTH  = 64,
     parameter int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-    parameter bit BYPASS = 1'b1
+    parameter bit BYPASS = 1'b1,
+    parameter int ROW_COPIES = 1
 ) (
     input  logic              i_clk,
     input  logic              i_we,

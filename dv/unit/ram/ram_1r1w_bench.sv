@@ -1,6 +1,7 @@
 module ram_1r1w_bench #(
     parameter int WIDTH = 64,
-    parameter int DEPTH = 64
+    parameter int DEPTH = 64,
+    parameter int ROW_COPIES = 1
 ) (
     input  logic        i_clk,
     input  logic        i_start,
@@ -22,8 +23,9 @@ module ram_1r1w_bench #(
   logic [ WIDTH-1:0] rdata;
 
   bcr_ram_1r1w #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .WIDTH     (WIDTH),
+      .DEPTH     (DEPTH),
+      .ROW_COPIES(ROW_COPIES)
   ) u_dut (
       .i_clk  (i_clk),
       .i_we   (we),

@@ -1,9 +1,10 @@
 module tb;
 
   // shapes: flops up to 4,096 bits, tiles above
-  localparam int R1W_SHAPES = 7;
-  localparam int R1W_DEPTH[R1W_SHAPES] = '{64, 100, 32, 64, 33, 300, 512};
-  localparam int R1W_WIDTH[R1W_SHAPES] = '{64, 40, 200, 100, 128, 100, 70};
+  localparam int R1W_SHAPES = 9;
+  localparam int R1W_DEPTH[R1W_SHAPES] = '{64, 100, 32, 64, 33, 300, 512, 300, 512};
+  localparam int R1W_WIDTH[R1W_SHAPES] = '{64, 40, 200, 100, 128, 100, 70, 100, 70};
+  localparam int R1W_COPIES[R1W_SHAPES] = '{1, 1, 1, 1, 1, 1, 1, 2, 3};
   localparam int R1P_SHAPES = 4;
   localparam int R1P_DEPTH[R1P_SHAPES] = '{128, 100, 256, 600};
   localparam int R1P_WIDTH[R1P_SHAPES] = '{32, 20, 32, 41};
@@ -32,8 +33,9 @@ module tb;
 
   for (genvar index = 0; index < R1W_SHAPES; index++) begin : g_r1w
     ram_1r1w_bench #(
-        .WIDTH(R1W_WIDTH[index]),
-        .DEPTH(R1W_DEPTH[index])
+        .WIDTH     (R1W_WIDTH[index]),
+        .DEPTH     (R1W_DEPTH[index]),
+        .ROW_COPIES(R1W_COPIES[index])
     ) u_bench (
         .i_clk   (clk),
         .i_start (r1w_start[index]),
@@ -89,7 +91,11 @@ module tb;
     @(negedge clk);
     found = 1'b0;
     for (int index = 0; index < R1W_SHAPES; index++) begin
-      if (shape == $sformatf("1r1w_%0dx%0d", R1W_DEPTH[index], R1W_WIDTH[index])) begin
+      string r1w_name;
+
+      r1w_name = $sformatf("1r1w_%0dx%0d", R1W_DEPTH[index], R1W_WIDTH[index]);
+      if (R1W_COPIES[index] > 1) r1w_name = $sformatf("%s_c%0d", r1w_name, R1W_COPIES[index]);
+      if (shape == r1w_name) begin
         r1w_start[index] = 1'b1;
         found = 1'b1;
       end
