@@ -65,4 +65,11 @@ ifneq ($(filter $(UNIT),bcr_ingress bcr_eq_ingress),)
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))input_hold.tcl
 endif
 
+# The look-ahead register of bcr_eq_ingress writes the delay-line macros
+# beside it, and that path repaired to a margin of zero left 1.5 ps short at
+# BC after routing. Paths into its macros are repaired to 5 ps.
+ifeq ($(UNIT),bcr_eq_ingress)
+export MACRO_HOLD_MARGIN = 5
+endif
+
 export POST_FINAL_REPORT_TCL = $(UNIT_REPORT_TCL)
