@@ -31,6 +31,8 @@ set through_max 834
 # register, by unit: the crossing unit's outputs and the receiving unit's
 # inputs
 array set through_patterns {
+    bcr_eq_cov {o_rd_en o_rd_slot* o_rd_beat* o_rd_tag*}
+    bcr_eq_ingress {i_rd_en i_rd_slot* i_rd_beat* i_rd_tag*}
     bcr_eq_taps {i_valid i_p* i_et*}
     bcr_eq_regs {o_tbl_req_valid o_tbl_req*}
     bcr_eq_solve {box_u_taps_i_valid box_u_taps_i_p* box_u_taps_i_et* i_tbl_req_valid i_tbl_req*}
