@@ -58,7 +58,7 @@ every build.
    * - output beat j at the port
      - ``cyc(g_j) + TR_LATENCY``
 
-TR_ENGINE_LAG = TR_WIN_BEATS_MAX + TR_LOOKAHEAD + TR_DET_PIPE + 2 (20 in the
+TR_ENGINE_LAG = TR_WIN_BEATS_MAX + TR_LOOKAHEAD + TR_DET_PIPE + 2 (21 in the
 production build), because a burst's first beat B can lie TR_WIN_BEATS_MAX
 beats before the beat of the window's last candidate, whose decision comes
 TR_LOOKAHEAD + TR_DET_PIPE cycles after it. It also exceeds TR_H_MAX + 1 +
@@ -66,7 +66,7 @@ TR_TONE_PIPE, so the tone of beat b + H is there when the engine works on
 beat b. Because g_0 >= B + 1, TR_DL_CYCLES = TR_ENGINE_LAG + TR_ENGINE_PIPE +
 1 brings the delayed beat g_j to the interpolator no earlier than the phase
 entry of burst beat B + j. TR_LATENCY = TR_DL_CYCLES + TR_INTERP_PIPE +
-TR_EGRESS_PIPE = 54, within TR_LATENCY_MAX = 62, so that every symbol leaves
+TR_EGRESS_PIPE = 55, within TR_LATENCY_MAX = 62, so that every symbol leaves
 at most 64 cycles after its input beat. bcr_tr_top checks both at
 elaboration.
 
@@ -209,18 +209,69 @@ cycle from the registered input beat.
 bcr_tr_detect
 -------------
 
-The detector keeps the samples of the last TR_LOOKAHEAD + 1 beats. Each
-cycle it forms Z and e of the newest samples, and the 2 LANES candidates of
-the beat TR_LOOKAHEAD beats back as adder trees over the weights of the
-captured pattern: each term of C is a sum or difference of Re Z and Im Z
-with factors 0, 1 or 2. The metrics P of a beat's candidates, with the last
-of the previous beat and the first of the next, feed a running peak that is
-reset at the window's first candidate. The threshold product and the fine
+The detector keeps Z and e of the samples of the last TR_LOOKAHEAD + 1
+beats. Each cycle it forms the products of the newest samples, and Z and e
+from them in the next cycle, and the 2 LANES candidates of the beat
+TR_LOOKAHEAD beats back as adder trees over the weights of the captured
+pattern: each term of C is a sum or difference of Re Z and Im Z with factors
+0, 1 or 2. The metrics P of a beat's candidates, with the last of the
+previous beat and the first of the next, feed a running peak that is reset
+at the window's first candidate. The threshold product and the fine
 position's division run once, after the window's last candidate. The
 quotient has five bits, so the division compares 32 ``|num|`` with all
 sixteen multiples of ``den`` in one cycle. The settings of a window are
 captured with ``i_win_start`` and held with the window until its decision
 leaves.
+
+The stages are counted from the cycle in which a beat is on ``i_beat``
+(stage 0). The decision of a window whose last candidate lies in beat c
+leaves in stage 12 of beat c + TR_LOOKAHEAD, within TR_DET_PIPE = 13 cycles
+of ``cyc(c + TR_LOOKAHEAD)``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - 0
+     - the products of every new sample with itself and with the sample one
+       symbol earlier, summed over I and Q within each polarization
+   * - 1
+     - Z and e of every new sample: the sum over both polarizations, the
+       rounding and the saturation
+   * - 2
+     - Z and e of the last TR_LOOKAHEAD + 1 beats held in ``z_r`` and
+       ``e_r``
+   * - 3 and 4
+     - correlation trees C of the candidates
+   * - 3 to 6
+     - energy E of the candidates
+   * - 4
+     - the next beat placed against every queued window: inside it or not,
+       and the mask of its candidates in the window
+   * - 5
+     - the oldest open window selected, its mask taken, the window retired
+       at its last beat
+   * - 5 and 6
+     - metric P of the candidates
+   * - 7
+     - best candidate of each group of eight
+   * - 8
+     - best candidate of the beat, in at most two parts
+   * - 9
+     - running peak merged with the beat's best
+   * - 10 and 11
+     - threshold test and fine offset
+   * - 12
+     - decision registered on ``o_dec``
+
+Z and e take two stages because the products, their sum, the rounding and
+the saturation missed the clock in one (``make synth-tr``). Stage 4 places
+the beat against each of the four queue entries, and the selection in stage
+5 is then a multiplexer. A window written in stage 4 is placed from the
+ports, as the queue will hold it in stage 5. The weights of the next window
+reach the trees only after the last candidate c of the previous grant has
+left them, because FB - c is at least TR_LOOKAHEAD + 3.
 
 bcr_tr_timing
 -------------
@@ -283,7 +334,7 @@ Memories
      - kind
    * - delay line
      - bcr_tr_ingress
-     - 44 x (5,120 + 26)
+     - 45 x (5,120 + 26)
      - RAM macros behind ``bcr_delay_line``
    * - tone history
      - bcr_tr_timing
