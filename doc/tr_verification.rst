@@ -37,7 +37,7 @@ cycles. The input comes from the channel model at two samples per symbol.
      - closest and mid_window, mid_window and levels
    * - ``tr/targets``, ``tr/targets/l16``
      - production, 16 lanes
-     - latency, level, throughput_closest (Targets)
+     - latency, level, endtoend_short, throughput_closest (Targets)
 
 Each unit has a testbench of its own under ``dv/tr/unit`` whose vectors come
 from a model of the unit's part of the specification: ingress (grant checks
@@ -490,6 +490,14 @@ The figures are taken as follows.
 * The timing error std of a point is compared with that of ``trfloat.py``
   run on the same quantized samples, over the bursts that both time to the
   exact start symbol. A point fails when only one of them times a burst.
+* The end-to-end loss of a burst is the output SNR of Bursa-EQ's
+  double-precision model on the burst's ideally timed symbols minus its
+  output SNR on the L symbols that leave the port. The model is that of
+  Bursa-EQ's accuracy tests (``dv/eq/model/eqfloat.py``) with T = 256,
+  M = 16, 7 taps, AMP 128 and a lambda of 4,096, and the output SNR is taken
+  as there, over the symbols after the training, with the true carrier phase
+  removed and a complex gain fitted per polarization. A point's figure is
+  the mean loss over its bursts, and it must lie within +-0.5 dB.
 
 Bursts come from the model's channel with its random fiber, front end and
 carrier draws, so dispersion is uniform over 0 to 340 ps/nm and DGD over 0 to
@@ -535,6 +543,16 @@ carrier draws, so dispersion is uniform over 0 to 340 ps/nm and DGD over 0 to
      - ``acc_snr8_1`` to ``acc_snr16_2`` (``make tr-targets``)
      - 100 bursts a part, W = 64, L = 384, levels uniform over -12 to 0 dB
      - in the table below
+   * - end to end
+     - ``e2e_snr12_1`` to ``e2e_ppm20_snr16_2`` (``make tr-targets``)
+     - 100 bursts a part, W = 64, levels uniform over -12 to 0 dB, L = 2,304
+       (T + 2,048) without a clock offset, or 200 beats (12,800 symbols) at
+       20 ppm
+     - in the end-to-end table below
+   * - end to end
+     - ``tr/targets/endtoend_short`` (``make test``, team simulator only)
+     - 8 bursts at 12 dB, L = 2,304
+     - loss judged alone against 0.5 dB
 
 The timing accuracy of ``make tr-targets``, with the error std against DGD at
 12 dB as a report without a limit (``acc_dgd0_1`` to ``acc_dgd15_2``):
@@ -592,15 +610,97 @@ The timing accuracy of ``make tr-targets``, with the error std against DGD at
      - +0.0040
 
 Every target was met in the runs above: the tests of ``tr/targets`` in both
-simulators, and ``make tr-targets`` in one run with two jobs. One burst
+simulators (``endtoend_short`` in the team simulator only), and ``make
+tr-targets`` in one run with two jobs. One burst
 at 8 dB (``acc_snr8_2``, seq 22, at -11.9 dB with 10.8 ps of DGD) was found
 by neither the RTL, the bit-accurate model nor the double model, so it has no
 timing error and is left out of that point. It is a detection miss at 8 dB on
 the random channel, of a kind that none of the 1,000 bursts of the detection
 target showed at 6 dB.
 
-``make tr-targets`` took 7 minutes with two jobs and 773 s of CPU time in
-all, 25 s to 50 s a detection part and 22 s to 36 s an accuracy part. The production
-build of the testbench took 16 minutes to build in Verilator on one core, so
-``make test`` runs ``latency`` and ``level`` in the team simulator only and
-leaves their Verilator runs to ``make test-verilator``.
+Each burst of the end-to-end parts carries Bursa-EQ's training of T = 256
+symbols, whose first 128 symbols are Bursa-TR's pattern, and random QPSK
+symbols after it. The bursts arrive at uniform times within the search window
+(W = 64) on the random channel of the accuracy parts. At 20 ppm the clock
+offset is +20 ppm in the even bursts of a part and -20 ppm in the odd ones,
+and a burst is 200 beats of the production build (64 lanes, 12,800 symbols),
+over which the sampling phase moves by 0.256 symbol.
+
+The ideally timed symbols of a burst are taken from the waveform at the ADC
+before quantization, which holds the same signal, noise, laser phase noise
+and front end as the samples that the block receives. The waveform is
+resampled at the instants at which the sent symbols are centred, sample
+``2 (s + k / (1 + 10^-6 ppm))`` for symbol k of a burst whose first symbol is
+centred at symbol time s, by a windowed sinc of 32 taps (Kaiser, beta 8). It
+is then divided by the burst's true level and rounded and clipped to 10 bits
+(``treq.py``). Ideal timing thus knows the start, the phase and the clock
+offset exactly and resamples without loss, and the loss holds the ADC's
+rounding at the burst's level and the block's timing estimates, 8-tap
+interpolator, gain and output rounding.
+The skew of Q in the front end belongs to the channel that Bursa-EQ
+equalizes, so it is in both. On a noiseless burst the resampled symbols differ
+from symbols synthesized directly at the same instants by 65 dB below the
+signal.
+
+The end-to-end figures of ``make tr-targets``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - bursts, at the exact start symbol
+     - output SNR, ideal timing (dB)
+     - output SNR, RTL (dB)
+     - loss (dB, limit +-0.5)
+     - loss of single bursts (dB)
+   * - 12 dB
+     - 200, 200
+     - 10.809
+     - 10.797
+     - +0.012
+     - -0.274 to +0.356
+   * - 16 dB
+     - 200, 200
+     - 14.323
+     - 14.338
+     - -0.015
+     - -0.812 to +0.939
+   * - 12 dB, 20 ppm
+     - 200, 200
+     - 10.791
+     - 10.774
+     - +0.018
+     - -0.299 to +0.617
+   * - 16 dB, 20 ppm
+     - 200, 200
+     - 14.374
+     - 14.370
+     - +0.004
+     - -0.706 to +0.919
+
+``endtoend_short`` gives -0.014 dB over its 8 bursts. Single bursts differ by
+up to 0.94 dB either way. Of the five largest differences in
+``e2e_snr16_2``, three are bursts whose coarse offset from the training leaves
+about a third of a turn over the payload in both paths, so that a small change
+in the input moves the output SNR by tenths of a dB. The mean is the figure.
+
+The limit was shown to fail in copies of the scripts under the build folder.
+With every output symbol at the port replaced by the mean of itself and the
+next one, half a symbol late, the 12 dB point lost 4.68 dB and
+``endtoend_short`` failed at +4.64 dB. With the ideally timed symbols of
+``e2e_snr12_1`` taken a quarter symbol late, that part gave -1.18 dB and the
+12 dB point -0.59 dB, and both failed. A two-tap mean of 0.75 and 0.25, a
+quarter symbol late, cost only 0.20 dB on ``e2e_snr12_1`` and 0.37 dB on
+``e2e_snr16_2``, because the equalizer undoes most of a linear filter. In a
+run outside the tests, a timing error of 1/8, 1/4 and 1/2 symbol on the
+ideally timed symbols of 20 bursts at 12 dB cost 0.34, 1.19 and 2.34 dB, so
+the limit catches a constant timing error from about 0.15 symbol.
+
+``make tr-targets`` took 32 minutes with two jobs on a loaded machine and
+2,349 s of CPU time in all, 21 s to 63 s a detection part, 28 s to 41 s an
+accuracy part, 102 s to 110 s an end-to-end part of 2,304-symbol bursts and
+270 s to 291 s one of 200-beat bursts. ``endtoend_short`` took 12 s and 21 s
+of CPU time in two runs. The production build of the testbench took 16 minutes to build in
+Verilator on one core, so ``make test`` runs ``latency``, ``level`` and
+``endtoend_short`` in the team simulator only and leaves their Verilator runs
+to ``make test-verilator``.
