@@ -105,9 +105,9 @@ test-long:
 test-verilator:
 	python3 tools/run_tests.py --sim verilator --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) --build $(TEST_VERILATOR_BUILD) $(or $(TESTS),$(foreach later,$(VERILATOR_LATER),'$(later)'))
 
-# outside CI: the Bursa-TR detection and timing accuracy targets, in seeded parts of the
-# production build in the team simulator, which dv/tr/targets/trsum.py adds into the figures; the
-# sum fails on a missing part even where the runner already has
+# outside CI: the Bursa-TR detection, timing accuracy and end-to-end targets, in seeded parts of
+# the production build in the team simulator, which dv/tr/targets/trsum.py adds into the figures;
+# the sum fails on a missing part even where the runner already has
 TR_TARGETS_BUILD ?= build/tr-targets
 TR_TARGETS_TIMEOUT ?= 3600
 
