@@ -160,7 +160,7 @@ module bcr_eq_gj
   int                    sh0_value;
   logic [GJ_SHIFT_W-1:0] sh0;
   logic [GJ_SHIFT_W-1:0] sh0_r;
-  gj_m_t                 a0_scaled[R_CORRS];
+  gj_m_t [DIM-1:0]       a0_scaled_row0;
 
   logic [A0_MAG_W-1:0] full_mag;
 
@@ -177,58 +177,60 @@ module bcr_eq_gj
   assign sh0 = GJ_SHIFT_W'(sh0_value);
 
   always_comb begin
-    for (int index = 0; index < R_CORRS; index++) begin
-      a0_scaled[index] = gj_m_t'(a0_r[index] >>> sh0);
+    for (int col = 0; col < DIM; col++) begin
+      a0_scaled_row0[col] = gj_m_t'(a0_r[a0_index(0, col)] >>> sh0);
     end
   end
 
   // The working matrix is stored in place and turned by one row and one column at every pivot, so
   // that the pivot is always at (0, 0). After DIM pivots the order is the original one again.
-  // Row 0, the pivot row, is kept here and every other row in its bcr_eq_gj_row, which also
-  // keeps its own copy of the pivot row. Both are written from the next values below.
+  // Row 0, the pivot row, is kept here and every other row in its bcr_eq_gj_row, which scales its
+  // own row of A0 at the load and keeps its own copy of the pivot row.
   localparam int COPIES = 8;
 
-  gj_m_t [DIM-1:0] mat0_r;
-  gj_m_t           aside0_r;
-  gj_m_t [DIM:0]   row_out[DIM];
-  gj_m_t [DIM:0]   row_store[DIM];
-  gj_m_t [DIM:0]   row_next[DIM];
-  gj_m_t [DIM:0]   pivot_row;
-  gj_x_t           mat;
-  gj_m_t [DIM-1:0] aside;
-  logic            mul_en;
-  logic            sub_en;
-  logic            write_en;
-  logic            store_en;
+  gj_m_t [DIM-1:0]          mat0_r;
+  gj_m_t                    aside0_r;
+  gj_m_t [DIM:0]            row_out[DIM];
+  gj_m_t [DIM:0]            row_store[DIM];
+  gj_m_t [DIM:0]            row_in[DIM];
+  gj_m_t [DIM:0]            pivot_in;
+  logic  [DIM-1:0][R_W:0]   a0_row[DIM];
+  gj_m_t [DIM:0]            pivot_row;
+  gj_x_t                    mat;
+  gj_m_t [DIM-1:0]          aside;
+  logic                     mul_en;
+  logic                     sub_en;
+  logic                     write_en;
 
   assign mul_en = run_r && (phase_r == 2'd0);
   assign sub_en = run_r && (phase_r == 2'd1);
   assign write_en = run_r && (phase_r == 2'd2);
-  assign store_en = load_r || write_en;
   assign pivot_row = {aside0_r, mat0_r};
 
-  // next rows, in store order with the diagonal entry last
+  // rows of A0, and the written-back rows turned by one column, diagonal entry last
   always_comb begin
     for (int row = 0; row < DIM; row++) begin
-      if (load_r) begin
-        for (int col = 0; col < DIM; col++) begin
-          row_next[row][col] = a0_scaled[a0_index(row, col)];
-        end
-        row_next[row][DIM] = gj_m_t'(1 << ONE_SHIFT);
-      end else if (row < DIM - 1) begin
-        for (int col = 1; col < DIM; col++) begin
-          row_next[row][col-1] = row_out[row+1][col];
-        end
-        row_next[row][DIM-1] = row_out[row+1][0];
-        row_next[row][DIM]   = row_out[row+1][DIM];
-      end else begin
-        for (int col = 1; col < DIM; col++) begin
-          row_next[row][col-1] = mat0_r[col];
-        end
-        row_next[row][DIM-1] = aside0_r;
-        row_next[row][DIM]   = mat0_r[0];
+      for (int col = 0; col < DIM; col++) begin
+        a0_row[row][col] = a0_r[a0_index(row, col)];
       end
     end
+    for (int col = 1; col < DIM; col++) begin
+      pivot_in[col-1] = row_out[1][col];
+    end
+    pivot_in[DIM-1] = row_out[1][0];
+    pivot_in[DIM]   = row_out[1][DIM];
+    for (int row = 0; row < DIM - 1; row++) begin
+      for (int col = 1; col < DIM; col++) begin
+        row_in[row][col-1] = row_out[row+1][col];
+      end
+      row_in[row][DIM-1] = row_out[row+1][0];
+      row_in[row][DIM]   = row_out[row+1][DIM];
+    end
+    for (int col = 1; col < DIM; col++) begin
+      row_in[DIM-1][col-1] = mat0_r[col];
+    end
+    row_in[DIM-1][DIM-1] = aside0_r;
+    row_in[DIM-1][DIM]   = mat0_r[0];
   end
 
   for (genvar row = 1; row < DIM; row++) begin : g_row
@@ -237,11 +239,15 @@ module bcr_eq_gj
     ) u_row (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
-        .i_write    (store_en),
+        .i_load     (load_r),
+        .i_write    (write_en),
         .i_mul_en   (mul_en),
         .i_sub_en   (sub_en),
-        .i_row      (row_next[row]),
-        .i_pivot_row(row_next[0]),
+        .i_sh0      (sh0),
+        .i_a0_row   (a0_row[row]),
+        .i_a0_pivot (a0_row[0]),
+        .i_row      (row_in[row]),
+        .i_pivot_row(pivot_in),
         .o_row      (row_out[row]),
         .o_store    (row_store[row])
     );
@@ -252,11 +258,12 @@ module bcr_eq_gj
 
   always_ff @(posedge i_clk) begin
     if (load_r) begin
-      sh0_r <= sh0;
-    end
-    if (store_en) begin
-      mat0_r   <= row_next[0][DIM-1:0];
-      aside0_r <= row_next[0][DIM];
+      sh0_r    <= sh0;
+      mat0_r   <= a0_scaled_row0;
+      aside0_r <= gj_m_t'(1 << ONE_SHIFT);
+    end else if (write_en) begin
+      mat0_r   <= pivot_in[DIM-1:0];
+      aside0_r <= pivot_in[DIM];
     end
   end
 

@@ -4,15 +4,19 @@ module bcr_eq_gj_row
 #(
     parameter int COPIES = 4
 ) (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_write,
-    input  logic                   i_mul_en,
-    input  logic                   i_sub_en,
-    input  gj_m_t     [DIM:0]      i_row,
-    input  gj_m_t     [DIM:0]      i_pivot_row,
-    output gj_m_t     [DIM:0]      o_row,
-    output gj_m_t     [DIM:0]      o_store
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_load,
+    input  logic                          i_write,
+    input  logic                          i_mul_en,
+    input  logic                          i_sub_en,
+    input  logic     [GJ_SHIFT_W-1:0]     i_sh0,
+    input  logic     [DIM-1:0][R_W:0]     i_a0_row,
+    input  logic     [DIM-1:0][R_W:0]     i_a0_pivot,
+    input  gj_m_t    [DIM:0]              i_row,
+    input  gj_m_t    [DIM:0]              i_pivot_row,
+    output gj_m_t    [DIM:0]              o_row,
+    output gj_m_t    [DIM:0]              o_store
 );
 
   typedef logic signed [GJ_PROD_W-1:0] prod_t;
@@ -23,6 +27,8 @@ module bcr_eq_gj_row
   localparam int PART_W = GJ_W + HIGH_W + 1;
 
   typedef logic signed [PART_W-1:0] part_t;
+
+  localparam int ONE_SHIFT = GJ_W - 2;
 
   // Lane l of a row holds stored column l, and lane DIM the diagonal entry that the in-place
   // store keeps aside. Lane 0 is the pivot column: its own entry there is taken as zero, the
@@ -54,23 +60,40 @@ module bcr_eq_gj_row
   endfunction
 
   // store row and operand copies
-  // The row keeps its own entries of the in-place store and its own copy of the pivot row, both
-  // written in the load and write-back cycles of bcr_eq_gj, so that the products start from
-  // registers of the row. The pivot and the pivot-column entry each drive every lane, so they
-  // are kept in COPIES registers, loaded with the same value and kept apart in synthesis.
+  // The row keeps its own entries of the in-place store and its own copy of the pivot row, so
+  // that the products start from its registers. It scales its own row of A0 and the pivot row
+  // at the load, and takes the turned rows from the row below and from row 1 at each write-back.
+  // The pivot and the pivot-column entry each drive every lane, so they are kept in COPIES
+  // registers, loaded with the same value and kept apart in synthesis.
   gj_m_t [DIM:0] store_r;
   gj_m_t [DIM:1] pivot_row_r;
   (* keep *)
   gj_m_t [COPIES-1:0] pivot_copy_r;
   (* keep *)
   gj_m_t [COPIES-1:0] col_copy_r;
+  gj_m_t [DIM:0] next_row;
+  gj_m_t [DIM:0] next_pivot_row;
+
+  always_comb begin
+    if (i_load) begin
+      for (int col = 0; col < DIM; col++) begin
+        next_row[col]       = gj_m_t'($signed(i_a0_row[col]) >>> i_sh0);
+        next_pivot_row[col] = gj_m_t'($signed(i_a0_pivot[col]) >>> i_sh0);
+      end
+      next_row[DIM]       = gj_m_t'(1 << ONE_SHIFT);
+      next_pivot_row[DIM] = gj_m_t'(1 << ONE_SHIFT);
+    end else begin
+      next_row       = i_row;
+      next_pivot_row = i_pivot_row;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    if (i_write) begin
-      store_r      <= i_row;
-      pivot_row_r  <= i_pivot_row[DIM:1];
-      pivot_copy_r <= {COPIES{i_pivot_row[0]}};
-      col_copy_r   <= {COPIES{i_row[0]}};
+    if (i_load || i_write) begin
+      store_r      <= next_row;
+      pivot_row_r  <= next_pivot_row[DIM:1];
+      pivot_copy_r <= {COPIES{next_pivot_row[0]}};
+      col_copy_r   <= {COPIES{next_row[0]}};
     end
   end
 
