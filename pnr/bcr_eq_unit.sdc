@@ -38,22 +38,17 @@ array set through_patterns {
     bcr_eq_solve {box_u_taps_i_valid box_u_taps_i_p* box_u_taps_i_et* i_tbl_req_valid i_tbl_req*}
 }
 
-# The shifted rows of bcr_eq_gj are written back through the rest without a
-# register, each into the store of the row above and into the pivot row copy
-# of every row. The row's shift is valid at 1250 ps, the rest's load select
-# and wires take the next 416 ps, and the row's write select the last 417 ps.
-# At 834 ps synthesis found the shift out of reach, by its estimate with the
-# margin, and relaxed the clock of the whole row.
-set shift_max 1250
-set store_max [expr {$clock_period - $unit_in_max}]
-
-array set shift_patterns {
-    bcr_eq_gj_row {o_row*}
-    bcr_eq_gj {box_*_o_row*}
-}
-array set store_patterns {
-    bcr_eq_gj_row {i_row* i_pivot_row*}
-    bcr_eq_gj {box_*_i_row* box_*_i_pivot_row*}
+# The elimination rows of bcr_eq_gj and its rest pass values without a
+# register between them, so these ports take figures of their own: the
+# time after the edge at which the value is valid, as an output or an input.
+# The shifted row is valid at 1250 ps and reaches the store of the row above
+# by 1666 ps, which leaves the row's write select 417 ps. At 834 ps
+# synthesis found the shift out of reach, by its estimate with the margin,
+# and relaxed the clock of the whole row. The global shift sh0 is valid at
+# 834 ps, for the row's scaling of A0 at the load.
+array set split_figures {
+    bcr_eq_gj_row {{o_row*} 1250 {i_sh0*} 834 {i_row* i_pivot_row*} 1666}
+    bcr_eq_gj {{box_*_o_row*} 1250 {box_*_i_sh0*} 834 {box_*_i_row* box_*_i_pivot_row*} 1666}
 }
 
 # ports of the block itself, where the unit has them, and the reset on its
@@ -80,11 +75,13 @@ set through_ports {}
 if {[info exists through_patterns($unit)]} {
     set through_ports [port_names $through_patterns($unit)]
 }
-set shift_ports {}
-set store_ports {}
-if {[info exists shift_patterns($unit)]} {
-    set shift_ports [port_names $shift_patterns($unit)]
-    set store_ports [port_names $store_patterns($unit)]
+array set split_ports {}
+if {[info exists split_figures($unit)]} {
+    foreach {patterns figure} $split_figures($unit) {
+        foreach name [port_names $patterns] {
+            set split_ports($name) $figure
+        }
+    }
 }
 
 foreach port [all_inputs -no_clocks] {
@@ -94,11 +91,8 @@ foreach port [all_inputs -no_clocks] {
     } elseif {[get_name $port] in $through_ports} {
         set_input_delay -max $through_max -clock core_clk -reference_pin $unit_reference $port
         set_input_delay -min $unit_in_min -clock core_clk -reference_pin $unit_reference $port
-    } elseif {[get_name $port] in $shift_ports} {
-        set_input_delay -max $shift_max -clock core_clk -reference_pin $unit_reference $port
-        set_input_delay -min $unit_in_min -clock core_clk -reference_pin $unit_reference $port
-    } elseif {[get_name $port] in $store_ports} {
-        set_input_delay -max $store_max -clock core_clk -reference_pin $unit_reference $port
+    } elseif {[info exists split_ports([get_name $port])]} {
+        set_input_delay -max $split_ports([get_name $port]) -clock core_clk -reference_pin $unit_reference $port
         set_input_delay -min $unit_in_min -clock core_clk -reference_pin $unit_reference $port
     } else {
         set_input_delay -max $unit_in_max -clock core_clk -reference_pin $unit_reference $port
@@ -112,11 +106,8 @@ foreach port [all_outputs] {
     } elseif {[get_name $port] in $through_ports} {
         set_output_delay -max [expr {$clock_period - $through_max}] -clock core_clk -reference_pin $unit_reference $port
         set_output_delay -min $unit_out_min -clock core_clk -reference_pin $unit_reference $port
-    } elseif {[get_name $port] in $shift_ports} {
-        set_output_delay -max [expr {$clock_period - $shift_max}] -clock core_clk -reference_pin $unit_reference $port
-        set_output_delay -min $unit_out_min -clock core_clk -reference_pin $unit_reference $port
-    } elseif {[get_name $port] in $store_ports} {
-        set_output_delay -max [expr {$clock_period - $store_max}] -clock core_clk -reference_pin $unit_reference $port
+    } elseif {[info exists split_ports([get_name $port])]} {
+        set_output_delay -max [expr {$clock_period - $split_ports([get_name $port])}] -clock core_clk -reference_pin $unit_reference $port
         set_output_delay -min $unit_out_min -clock core_clk -reference_pin $unit_reference $port
     } else {
         set_output_delay -max $unit_out_max -clock core_clk -reference_pin $unit_reference $port
