@@ -175,11 +175,11 @@ per row after the loop. At K = 7 the result is ready 97
 cycles after the correlations, against GJ_LAT = 98.
 
 Row 0, the pivot row, is kept in bcr_eq_gj. Each other row is kept in its own
-bcr_eq_gj_row, which multiplies from its own registers. bcr_eq_gj forms the
-next value of every row, either the loaded row or the shifted row below it
-turned by one column, and the rows write it in the load cycle and in the
-write-back cycle of each pivot. The next value of row 0 is also the next
-pivot row, which every row copies.
+bcr_eq_gj_row, which multiplies from its own registers. In the load cycle
+every row scales its own row of A0 and row 0 of A0 by sh0. In the write-back
+cycle it takes the shifted row of the row below it and that of row 1, each
+turned by one column, straight from those rows. The last row takes row 0
+from bcr_eq_gj instead.
 
 .. list-table::
    :header-rows: 1
@@ -189,16 +189,16 @@ pivot row, which every row copies.
      - written from
    * - ``store_r``
      - the row's DIM entries and its diagonal entry kept aside
-     - the row's next value
+     - its row of A0, or the row below
    * - ``pivot_row_r``
      - the pivot row but its first entry
-     - the next pivot row
+     - row 0 of A0, or row 1
    * - ``pivot_copy_r``
      - eight copies of the pivot
-     - the first entry of the next pivot row
+     - the first entry of the pivot row that ``pivot_row_r`` takes
    * - ``col_copy_r``
      - eight copies of the row's pivot-column entry
-     - the first entry of the row's next value
+     - the first entry of the row that ``store_r`` takes
 
 The copies of the pivot and the pivot-column entry each serve a group of
 lanes, to cut the multiplier fan-out, and are kept apart in synthesis.
@@ -308,10 +308,10 @@ laid out once.
      - 64, one for each lane
 
 The write-back of bcr_eq_gj has no register between the shift in one row
-and the store of the row above it. Its ports get the figures below, which
-split the period between the row's shift, the load select and the wires of
-the rest of bcr_eq_gj, and the row's write select. Each figure is the time
-after the edge at which the value is valid at the port, on either side.
+and the store of the row above it, nor the load between the global shift in
+bcr_eq_gj and the scaling in each row. Their ports get the figures below.
+Each figure is the time after the edge at which the value is valid at the
+port, on either side.
 
 .. list-table::
    :header-rows: 1
@@ -326,6 +326,10 @@ after the edge at which the value is valid at the port, on either side.
    * - the next rows: ``i_row`` and ``i_pivot_row`` of bcr_eq_gj_row and the
        outputs of the rest that drive them
      - 1666
+     - 30
+   * - the global shift: ``i_sh0`` of bcr_eq_gj_row and the outputs of the
+       rest that drive it
+     - 834
      - 30
 
 Two paths cross a unit without a register, and their ports get the figures
