@@ -170,7 +170,7 @@ Equalizer
 
 The Bursa-EQ plan was reviewed the same way before its design work. Each row
 below gives the failing case, the change made and the test that covers it.
-Rows EQ-DR-05 to EQ-DR-07 come from a later review of the code of both
+Rows EQ-DR-05 to EQ-DR-08 come from a later review of the code of both
 blocks.
 
 .. list-table::
@@ -253,6 +253,17 @@ blocks.
        needed, and the assertions ``a_r_in_time`` and ``a_p_in_time`` of
        bcr_eq_cov fail in the first cycle past each bound.
      - every eq/unit/cov and eq/top test
+   * - EQ-DR-08
+     - The chain test ran Bursa-EQ into Bursa-CR at 16 lanes only. A fault
+       that shows only at 64 lanes at the joint of the two blocks, such as a
+       lane index or a record field cut to the narrow build's width, would
+       pass it.
+     - minor
+     - ``make chain-prod`` runs the production builds port to port, with
+       Bursa-TR ahead of them, against the three models chained. It builds
+       and runs in about a minute, outside CI, which runs the 16-lane
+       chains.
+     - chain3_prod (``make chain-prod``), chain, chain3
 
 Bursa-TR
 --------
