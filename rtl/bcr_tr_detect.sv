@@ -36,7 +36,7 @@ module bcr_tr_detect
   localparam int GROUPS1 = SPB / RADIX;
   localparam int GROUPS2 = ceil_div(GROUPS1, RADIX);
   localparam int E_STAGES = 4;
-  localparam int PIPE = 12;
+  localparam int PIPE = 13;
 
   typedef logic signed [RAW_W-1:0] raw_t;
   typedef logic [TR_MET_W-1:0] met_t;
@@ -72,18 +72,21 @@ module bcr_tr_detect
     logic [TR_LEVEL_W-1:0] level;
   } settings_t;
 
-  // stage 0: products of the newest samples, summed per polarization
+  // Stage 0 registers the beat inside the unit. The products start from that register, because
+  // from the ingress register across the unit border they missed the clock.
   localparam int PAIR_W = 2 * SYM_W + 1;
 
   typedef logic signed [PAIR_W-1:0] pair_t;
 
+  tr_beat_t beat_r;
   cplx_t prev_x_r[2];
   cplx_t prev_y_r[2];
 
   always_ff @(posedge i_clk) begin
+    beat_r <= i_beat;
     for (int s = 0; s < 2; s++) begin
-      prev_x_r[s] <= i_beat.x[SPB-2+s];
-      prev_y_r[s] <= i_beat.y[SPB-2+s];
+      prev_x_r[s] <= beat_r.x[SPB-2+s];
+      prev_y_r[s] <= beat_r.y[SPB-2+s];
     end
   end
 
@@ -108,6 +111,7 @@ module bcr_tr_detect
     return pair_t'(a_i) * pair_t'(b_q) - pair_t'(a_q) * pair_t'(b_i);
   endfunction
 
+  // stage 1: products of the newest samples, summed per polarization
   pair_t re_x_r[SPB];
   pair_t re_y_r[SPB];
   pair_t im_x_r[SPB];
@@ -119,18 +123,18 @@ module bcr_tr_detect
     cplx_t x_old;
     cplx_t y_old;
     for (int s = 0; s < SPB; s++) begin
-      x_old = (s >= 2) ? i_beat.x[s-2] : prev_x_r[s];
-      y_old = (s >= 2) ? i_beat.y[s-2] : prev_y_r[s];
-      re_x_r[s] <= dot(x_old.i, x_old.q, i_beat.x[s].i, i_beat.x[s].q);
-      re_y_r[s] <= dot(y_old.i, y_old.q, i_beat.y[s].i, i_beat.y[s].q);
-      im_x_r[s] <= wedge(x_old.i, x_old.q, i_beat.x[s].i, i_beat.x[s].q);
-      im_y_r[s] <= wedge(y_old.i, y_old.q, i_beat.y[s].i, i_beat.y[s].q);
-      power_x_r[s] <= dot(i_beat.x[s].i, i_beat.x[s].q, i_beat.x[s].i, i_beat.x[s].q);
-      power_y_r[s] <= dot(i_beat.y[s].i, i_beat.y[s].q, i_beat.y[s].i, i_beat.y[s].q);
+      x_old = (s >= 2) ? beat_r.x[s-2] : prev_x_r[s];
+      y_old = (s >= 2) ? beat_r.y[s-2] : prev_y_r[s];
+      re_x_r[s] <= dot(x_old.i, x_old.q, beat_r.x[s].i, beat_r.x[s].q);
+      re_y_r[s] <= dot(y_old.i, y_old.q, beat_r.y[s].i, beat_r.y[s].q);
+      im_x_r[s] <= wedge(x_old.i, x_old.q, beat_r.x[s].i, beat_r.x[s].q);
+      im_y_r[s] <= wedge(y_old.i, y_old.q, beat_r.y[s].i, beat_r.y[s].q);
+      power_x_r[s] <= dot(beat_r.x[s].i, beat_r.x[s].q, beat_r.x[s].i, beat_r.x[s].q);
+      power_y_r[s] <= dot(beat_r.y[s].i, beat_r.y[s].q, beat_r.y[s].i, beat_r.y[s].q);
     end
   end
 
-  // stage 1: Z and e, rounded and saturated
+  // stage 2: Z and e, rounded and saturated
   tr_zc_t z_new[SPB];
   logic [TR_ES_W-1:0] e_new[SPB];
 
@@ -144,7 +148,7 @@ module bcr_tr_detect
     end
   end
 
-  // stage 2: samples of the last LOOK + 1 beats, the oldest first
+  // stage 3: samples of the last LOOK + 1 beats, the oldest first
   tr_zc_t z_r[LOOK+1][SPB];
   logic [TR_ES_W-1:0] e_r[LOOK+1][SPB];
 
@@ -170,27 +174,27 @@ module bcr_tr_detect
   end
 
   // beat control along the stages
-  logic [8:1] valid_r;
-  logic [TR_BEAT_IDX_W-1:0] cand_beat_r[1:8];
+  logic [9:1] valid_r;
+  logic [TR_BEAT_IDX_W-1:0] cand_beat_r[1:9];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
     end else begin
-      valid_r <= {valid_r[7:1], i_beat_valid};
+      valid_r <= {valid_r[8:1], i_beat_valid};
     end
   end
 
   always_ff @(posedge i_clk) begin
     cand_beat_r[1] <= i_beat_idx - TR_BEAT_IDX_W'(LOOK);
-    for (int stage = 2; stage <= 8; stage++) begin
+    for (int stage = 2; stage <= 9; stage++) begin
       cand_beat_r[stage] <= cand_beat_r[stage-1];
     end
   end
 
   // beats whose candidates read only samples from after the reset, for the assertions
   logic [$clog2(LOOK+2):0] filled_r;
-  logic [4:1] defined_r;
+  logic [5:1] defined_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -200,7 +204,7 @@ module bcr_tr_detect
       if (i_beat_valid && filled_r <= ($clog2(LOOK + 2) + 1)'(LOOK)) begin
         filled_r <= filled_r + 1'b1;
       end
-      defined_r <= {defined_r[3:1], i_beat_valid && filled_r > ($clog2(LOOK + 2) + 1)'(LOOK)};
+      defined_r <= {defined_r[4:1], i_beat_valid && filled_r > ($clog2(LOOK + 2) + 1)'(LOOK)};
     end
   end
 
@@ -271,9 +275,9 @@ module bcr_tr_detect
     end
   end
 
-  // The previous window's last candidates are in the trees no later than the cycle in which the
-  // next window's first beat is at the input, before the new weights apply, so one set of weights
-  // serves both. Reset clears them, so that every metric is defined.
+  // The previous window's last candidates are in the trees no later than the cycle of the next
+  // window's start, before its weights apply, so one set of weights serves both. Reset clears
+  // them, so that every metric is defined.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int k = 0; k < TERMS; k++) begin
@@ -305,10 +309,10 @@ module bcr_tr_detect
     end
   end
 
-  // stages 3 and 4 correlation, stages 3 to 6 energy
-  logic signed [TR_C_W-1:0] c_re_s4[SPB];
-  logic signed [TR_C_W-1:0] c_im_s4[SPB];
-  logic [TR_E_W-1:0] energy_s6[SPB];
+  // stages 4 and 5 correlation, stages 4 to 7 energy
+  logic signed [TR_C_W-1:0] c_re_s5[SPB];
+  logic signed [TR_C_W-1:0] c_im_s5[SPB];
+  logic [TR_E_W-1:0] energy_s7[SPB];
 
   bcr_tr_detect_corr u_corr (
       .i_clk    (i_clk),
@@ -321,8 +325,8 @@ module bcr_tr_detect
       .i_im_neg (im_neg_r),
       .i_re_ones(re_ones_r),
       .i_im_ones(im_ones_r),
-      .o_re     (c_re_s4),
-      .o_im     (c_im_s4)
+      .o_re     (c_re_s5),
+      .o_im     (c_im_s5)
   );
 
   bcr_tr_detect_energy #(
@@ -330,24 +334,24 @@ module bcr_tr_detect
   ) u_energy (
       .i_clk   (i_clk),
       .i_e     (e_reach),
-      .o_energy(energy_s6)
+      .o_energy(energy_s7)
   );
 
-  // stages 5 and 6: metric
-  met_t p_s6[SPB];
+  // stages 6 and 7: metric
+  met_t p_s7[SPB];
 
   for (genvar cand = 0; cand < SPB; cand++) begin : g_square
     bcr_tr_detect_square u_square (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_valid(defined_r[4]),
-        .i_re   (c_re_s4[cand]),
-        .i_im   (c_im_s4[cand]),
-        .o_p    (p_s6[cand])
+        .i_valid(defined_r[5]),
+        .i_re   (c_re_s5[cand]),
+        .i_im   (c_im_s5[cand]),
+        .o_p    (p_s7[cand])
     );
   end
 
-  // window queue, written at the window start and read by the search from stage 4 on
+  // window queue, written at the window start and read by the search from stage 5 on
   settings_t settings_r[WINDOWS];
   logic [TR_SAMPLE_W-1:0] win_first_r[WINDOWS];
   logic [TR_SAMPLE_W-1:0] win_last_r[WINDOWS];
@@ -374,8 +378,8 @@ module bcr_tr_detect
     end
   end
 
-  // Stage 4 places the next beat against every queued window, as the window will read in the
-  // next cycle (a window written now is taken from the ports), so that stage 5 only selects the
+  // Stage 5 places the next beat against every queued window, as the window will read in the
+  // next cycle (a window written now is taken from the ports), so that stage 6 only selects the
   // oldest open one.
   logic [SPB-1:0] mask_r[WINDOWS];
   logic near_r[WINDOWS];
@@ -398,8 +402,8 @@ module bcr_tr_detect
         first = win_first_r[slot];
         last  = win_last_r[slot];
       end
-      from_first = cand_beat_r[4] - first[TR_SAMPLE_W-1:POS_W];
-      from_last = cand_beat_r[4] - last[TR_SAMPLE_W-1:POS_W];
+      from_first = cand_beat_r[5] - first[TR_SAMPLE_W-1:POS_W];
+      from_last = cand_beat_r[5] - last[TR_SAMPLE_W-1:POS_W];
       low = (from_first == 0) ? first[POS_W-1:0] : '0;
       high = (from_last == 0) ? last[POS_W-1:0] : POS_W'(SPB - 1);
       near_r[slot] <= from_first >= 0 && from_last <= 0;
@@ -412,7 +416,7 @@ module bcr_tr_detect
     end
   end
 
-  // stage 5: the candidates of the beat that lie in the oldest open window
+  // stage 6: the candidates of the beat that lie in the oldest open window
   logic [WINDOW_W-1:0] head;
   logic head_valid;
   logic in_window;
@@ -422,7 +426,7 @@ module bcr_tr_detect
   always_comb begin
     head       = search_r[WINDOW_W-1:0];
     head_valid = search_r != put_r;
-    in_window  = valid_r[5] && head_valid && near_r[head];
+    in_window  = valid_r[6] && head_valid && near_r[head];
     first_beat = in_window && at_first_r[head];
     last_beat  = in_window && at_last_r[head];
   end
@@ -435,40 +439,40 @@ module bcr_tr_detect
     end
   end
 
-  logic [SPB-1:0] take_s6;
-  logic [8:6] in_window_r;
-  logic first_r[6:8];
-  logic last_r[6:8];
-  logic [WINDOW_W-1:0] slot_idx_r[6:8];
+  logic [SPB-1:0] take_s7;
+  logic [9:7] in_window_r;
+  logic first_r[7:9];
+  logic last_r[7:9];
+  logic [WINDOW_W-1:0] slot_idx_r[7:9];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_window_r <= '0;
     end else begin
-      in_window_r <= {in_window_r[7:6], in_window};
+      in_window_r <= {in_window_r[8:7], in_window};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    take_s6       <= in_window ? mask_r[head] : '0;
-    first_r[6]    <= first_beat;
-    last_r[6]     <= last_beat;
-    slot_idx_r[6] <= head;
-    for (int stage = 7; stage <= 8; stage++) begin
+    take_s7       <= in_window ? mask_r[head] : '0;
+    first_r[7]    <= first_beat;
+    last_r[7]     <= last_beat;
+    slot_idx_r[7] <= head;
+    for (int stage = 8; stage <= 9; stage++) begin
       first_r[stage]    <= first_r[stage-1];
       last_r[stage]     <= last_r[stage-1];
       slot_idx_r[stage] <= slot_idx_r[stage-1];
     end
   end
 
-  // stage 6: candidates with their neighbours, the previous beat's last one before the first
+  // stage 7: candidates with their neighbours, the previous beat's last one before the first
   met_t p_last_r;
-  met_t p_first_r[7:8];
+  met_t p_first_r[8:9];
 
   always_ff @(posedge i_clk) begin
-    p_last_r     <= p_s6[SPB-1];
-    p_first_r[7] <= p_s6[0];
-    p_first_r[8] <= p_first_r[7];
+    p_last_r     <= p_s7[SPB-1];
+    p_first_r[8] <= p_s7[0];
+    p_first_r[9] <= p_first_r[8];
   end
 
   logic leaf_valid[SPB];
@@ -480,16 +484,16 @@ module bcr_tr_detect
     for (int s = 0; s < SPB; s++) begin
       cand.pend     = s == SPB - 1;
       cand.pos      = POS_W'(s);
-      cand.energy   = energy_s6[s];
-      cand.p_next   = (s == SPB - 1) ? '0 : p_s6[(s+1)%SPB];
-      cand.p_prev   = (s == 0) ? p_last_r : p_s6[(s+SPB-1)%SPB];
-      leaf_valid[s] = take_s6[s];
-      leaf_key[s]   = p_s6[s];
+      cand.energy   = energy_s7[s];
+      cand.p_next   = (s == SPB - 1) ? '0 : p_s7[(s+1)%SPB];
+      cand.p_prev   = (s == 0) ? p_last_r : p_s7[(s+SPB-1)%SPB];
+      leaf_valid[s] = take_s7[s];
+      leaf_key[s]   = p_s7[s];
       leaf_data[s]  = cand;
     end
   end
 
-  // stage 7: best of each group of eight
+  // stage 8: best of each group of eight
   logic best1_valid_r[GROUPS1];
   met_t best1_key_r[GROUPS1];
   logic [CAND_W-1:0] best1_data_r[GROUPS1];
@@ -530,7 +534,7 @@ module bcr_tr_detect
     end
   end
 
-  // stage 8: best of the beat, in at most two parts
+  // stage 9: best of the beat, in at most two parts
   logic best2_valid_r[GROUPS2];
   met_t best2_key_r[GROUPS2];
   logic [CAND_W-1:0] best2_data_r[GROUPS2];
@@ -573,7 +577,7 @@ module bcr_tr_detect
     end
   end
 
-  // Stage 9 merges the running peak with the beat's best, earlier candidates first. The metric
+  // Stage 10 merges the running peak with the beat's best, earlier candidates first. The metric
   // after a beat's last candidate belongs to the next beat, so a running peak there (pend) takes
   // it from that beat's first candidate one cycle later.
   logic run_valid_r;
@@ -591,16 +595,16 @@ module bcr_tr_detect
     cand_t cand;
     entry = run_r;
     if (run_r.pend) begin
-      entry.p_next = p_first_r[8];
+      entry.p_next = p_first_r[9];
       entry.pend   = 1'b0;
     end
-    merge_valid[0] = run_valid_r && !first_r[8];
+    merge_valid[0] = run_valid_r && !first_r[9];
     merge_key[0]   = run_key_r;
     merge_data[0]  = entry;
     for (int group = 0; group < GROUPS2; group++) begin
       cand                 = best2_data_r[group];
       entry.energy2        = cand.energy * cand.energy;
-      entry.peak           = {cand_beat_r[8], cand.pos};
+      entry.peak           = {cand_beat_r[9], cand.pos};
       entry.pend           = cand.pend;
       entry.energy         = cand.energy;
       entry.p_next         = cand.p_next;
@@ -627,14 +631,14 @@ module bcr_tr_detect
   logic step;
   logic done;
 
-  assign step = valid_r[8] && in_window_r[8];
-  assign done = step && last_r[8];
+  assign step = valid_r[9] && in_window_r[9];
+  assign done = step && last_r[9];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       run_valid_r <= 1'b0;
     end else if (step) begin
-      run_valid_r <= merged_valid && !last_r[8];
+      run_valid_r <= merged_valid && !last_r[9];
     end
   end
 
@@ -664,7 +668,7 @@ module bcr_tr_detect
     if (done) begin
       peak_key_r     <= merged_valid ? merged_key : '0;
       peak_r         <= merged;
-      dec_settings_r <= settings_r[slot_idx_r[8]];
+      dec_settings_r <= settings_r[slot_idx_r[9]];
     end
   end
 
@@ -676,9 +680,9 @@ module bcr_tr_detect
     end
   end
 
-  // stages 10 and 11: threshold test and fine offset
-  logic found_s11;
-  logic signed [TR_FINE_W-1:0] fine_s11;
+  // stages 11 and 12: threshold test and fine offset
+  logic found_s12;
+  logic signed [TR_FINE_W-1:0] fine_s12;
 
   bcr_tr_detect_decide u_decide (
       .i_clk   (i_clk),
@@ -689,11 +693,11 @@ module bcr_tr_detect
       .i_p_next(peak_r.p_next),
       .i_e2    (peak_r.energy2),
       .i_thr   (dec_settings_r.thr),
-      .o_found (found_s11),
-      .o_fine  (fine_s11)
+      .o_found (found_s12),
+      .o_fine  (fine_s12)
   );
 
-  // stage 12: decision
+  // stage 13: decision
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_dec_valid <= 1'b0;
@@ -701,8 +705,8 @@ module bcr_tr_detect
     end else begin
       o_dec_valid        <= dec_r[3];
       o_events           <= '0;
-      o_events.found     <= dec_r[3] && found_s11;
-      o_events.not_found <= dec_r[3] && !found_s11;
+      o_events.found     <= dec_r[3] && found_s12;
+      o_events.not_found <= dec_r[3] && !found_s12;
     end
   end
 
@@ -711,9 +715,9 @@ module bcr_tr_detect
       o_dec.seq       <= dec_settings_r.win.seq;
       o_dec.grant     <= dec_settings_r.win.grant;
       o_dec.last_beat <= dec_settings_r.win.last_beat;
-      o_dec.found     <= found_s11;
+      o_dec.found     <= found_s12;
       o_dec.peak      <= peak_r.peak;
-      o_dec.fine      <= fine_s11;
+      o_dec.fine      <= fine_s12;
       o_dec.metric    <= peak_key_r;
       o_dec.energy    <= peak_r.energy;
       o_dec.half      <= dec_settings_r.half;
@@ -755,7 +759,7 @@ module bcr_tr_detect
   endproperty
 
   property p_head_ahead;
-    @(posedge i_clk) disable iff (!i_rst_n) valid_r[5] && head_valid |-> ahead_r[head];
+    @(posedge i_clk) disable iff (!i_rst_n) valid_r[6] && head_valid |-> ahead_r[head];
   endproperty
 
   property p_decision_apart;

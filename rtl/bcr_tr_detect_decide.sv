@@ -57,13 +57,15 @@ module bcr_tr_detect_decide
   logic                       den_pos_r;
 
   den_t                       num;
+  den_t                       num_back;
   den_t                       den;
   logic [E2_PARTS*PART_W-1:0] e2_wide;
 
   always_comb begin
-    num     = den_t'(i_p_next) - den_t'(i_p_prev);
-    den     = (den_t'(i_p) <<< 2) - (den_t'(i_p_prev) <<< 1) - (den_t'(i_p_next) <<< 1);
-    e2_wide = (E2_PARTS * PART_W)'(i_e2);
+    num      = den_t'(i_p_next) - den_t'(i_p_prev);
+    num_back = den_t'(i_p_prev) - den_t'(i_p_next);
+    den      = (den_t'(i_p) <<< 2) - (den_t'(i_p_prev) <<< 1) - (den_t'(i_p_next) <<< 1);
+    e2_wide  = (E2_PARTS * PART_W)'(i_e2);
   end
 
   always_ff @(posedge i_clk) begin
@@ -72,8 +74,8 @@ module bcr_tr_detect_decide
     for (int part = 0; part < E2_PARTS; part++) begin
       prod_r[part] <= i_thr * e2_wide[PART_W*part+:PART_W];
     end
-    num_neg_r <= num < 0;
-    num_abs_r <= TR_MET_W'((num < 0) ? -num : num);
+    num_neg_r <= i_p_next < i_p_prev;
+    num_abs_r <= TR_MET_W'((i_p_next < i_p_prev) ? num_back : num);
     den_pos_r <= den > 0;
     den_r     <= (DEN_W - 1)'(den);
     for (int odd = 1; odd < ODDS; odd++) begin

@@ -224,7 +224,7 @@ package bcr_tr_pkg;
   } tr_events_t;
 
   // pipeline budget, cycles counted from the input port
-  localparam int TR_DET_PIPE = 13;
+  localparam int TR_DET_PIPE = 14;
   localparam int TR_TONE_PIPE = 6;
   localparam int TR_ENGINE_LAG = TR_WIN_BEATS_MAX + TR_LOOKAHEAD + TR_DET_PIPE + 2;
   localparam int TR_ENGINE_PIPE = 24;

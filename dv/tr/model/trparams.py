@@ -140,7 +140,7 @@ class TrParams:
         self.erec_w = 8 * ceil_div(sum(w for _, w in self.erec_fields), 8)
 
         # pipeline budget
-        self.det_pipe = 13
+        self.det_pipe = 14
         self.tone_pipe = 6
         self.engine_lag = self.win_beats_max + self.lookahead + self.det_pipe + 2
         self.engine_pipe = 24

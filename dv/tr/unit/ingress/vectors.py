@@ -39,7 +39,7 @@ class Params:
         spb = 2 * lanes
         lookahead = -(-(2 * d - 2) // spb)
         win_beats = -(-(4 * w_max) // spb)
-        engine_lag = win_beats + lookahead + 13 + 2
+        engine_lag = win_beats + lookahead + 14 + 2
         self.dl_cycles = engine_lag + 24 + 1
 
 

@@ -17,7 +17,7 @@ import numpy as np
 
 SYM_MAX = 511
 SYM_MIN = -512
-DET_PIPE = 13
+DET_PIPE = 14
 ENGINE_LAG_EXTRA = 2
 ANG_W = 24
 ITERS = 16
