@@ -373,7 +373,7 @@ Port timing
 
 Let ``cyc(b)`` be the cycle in which input beat b is at the input port.
 Output beat j of a burst leaves in cycle ``cyc(g_j) + TR_LATENCY``, with
-TR_LATENCY from ``bcr_tr_pkg`` (55 in the production build, 52 to 55 in the others). A symbol's input beat is the beat that holds
+TR_LATENCY from ``bcr_tr_pkg`` (56 in the production build, 53 to 56 in the others). A symbol's input beat is the beat that holds
 its sample ``floor(2 m0 + 2 k + 2 Phi_(B+j))``, and every symbol leaves at
 most TR_LATENCY + 2 cycles after it. The output carries no beat of a grant
 taken before the last reset.

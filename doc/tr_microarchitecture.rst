@@ -58,7 +58,7 @@ every build.
    * - output beat j at the port
      - ``cyc(g_j) + TR_LATENCY``
 
-TR_ENGINE_LAG = TR_WIN_BEATS_MAX + TR_LOOKAHEAD + TR_DET_PIPE + 2 (21 in the
+TR_ENGINE_LAG = TR_WIN_BEATS_MAX + TR_LOOKAHEAD + TR_DET_PIPE + 2 (22 in the
 production build), because a burst's first beat B can lie TR_WIN_BEATS_MAX
 beats before the beat of the window's last candidate, whose decision comes
 TR_LOOKAHEAD + TR_DET_PIPE cycles after it. It also exceeds TR_H_MAX + 1 +
@@ -66,7 +66,7 @@ TR_TONE_PIPE, so the tone of beat b + H is there when the engine works on
 beat b. Because g_0 >= B + 1, TR_DL_CYCLES = TR_ENGINE_LAG + TR_ENGINE_PIPE +
 1 brings the delayed beat g_j to the interpolator no earlier than the phase
 entry of burst beat B + j. TR_LATENCY = TR_DL_CYCLES + TR_INTERP_PIPE +
-TR_EGRESS_PIPE = 55, within TR_LATENCY_MAX = 62, so that every symbol leaves
+TR_EGRESS_PIPE = 56, within TR_LATENCY_MAX = 62, so that every symbol leaves
 at most 64 cycles after its input beat. bcr_tr_top checks both at
 elaboration.
 
@@ -210,23 +210,23 @@ bcr_tr_detect
 -------------
 
 The detector keeps Z and e of the samples of the last TR_LOOKAHEAD + 1
-beats. Each cycle it forms the products of the newest samples, and Z and e
-from them in the next cycle, and the 2 LANES candidates of the beat
-TR_LOOKAHEAD beats back as adder trees over the weights of the captured
-pattern: each term of C is a sum or difference of Re Z and Im Z with factors
-0, 1 or 2. The metrics P of a beat's candidates, with the last of the
-previous beat and the first of the next, feed a running peak that is reset
-at the window's first candidate. The threshold product and the fine
-position's division run once, after the window's last candidate. The
-quotient has five bits, so the division compares 32 ``|num|`` with all
-sixteen multiples of ``den`` in one cycle. The settings of a window are
-captured with ``i_win_start`` and held with the window until its decision
-leaves.
+beats. Each cycle it registers the input beat, forms the products of the
+beat registered in the cycle before and Z and e from the products of the
+beat before that. The 2 LANES candidates of the beat TR_LOOKAHEAD beats back
+are adder trees over the weights of the captured pattern: each term of C is a
+sum or difference of Re Z and Im Z with factors 0, 1 or 2. The metrics P of
+a beat's candidates, with the last of the previous beat and the first of the
+next, feed a running peak that is reset at the window's first candidate. The
+threshold product and the fine position's division run once, after the
+window's last candidate. The quotient has five bits, so the division
+compares 32 ``|num|`` with all sixteen multiples of ``den`` in one cycle. The
+settings of a window are captured with ``i_win_start`` and held with the
+window until its decision leaves.
 
 The stages are counted from the cycle in which a beat is on ``i_beat``
-(stage 0). The decision of a window whose last candidate lies in beat c
-leaves in stage 12 of beat c + TR_LOOKAHEAD, within TR_DET_PIPE = 13 cycles
-of ``cyc(c + TR_LOOKAHEAD)``.
+(stage 0). The decision of a window whose last candidate lies in beat c is
+on ``o_dec`` in stage 13 of beat c + TR_LOOKAHEAD, which is within
+TR_DET_PIPE = 14 cycles of ``cyc(c + TR_LOOKAHEAD)``.
 
 .. list-table::
    :header-rows: 1
@@ -234,44 +234,52 @@ of ``cyc(c + TR_LOOKAHEAD)``.
    * - stage
      - work
    * - 0
+     - the input beat registered in ``beat_r``
+   * - 1
      - the products of every new sample with itself and with the sample one
        symbol earlier, summed over I and Q within each polarization
-   * - 1
+   * - 2
      - Z and e of every new sample: the sum over both polarizations, the
        rounding and the saturation
-   * - 2
+   * - 3
      - Z and e of the last TR_LOOKAHEAD + 1 beats held in ``z_r`` and
        ``e_r``
-   * - 3 and 4
+   * - 4 and 5
      - correlation trees C of the candidates
-   * - 3 to 6
+   * - 4 to 7
      - energy E of the candidates
-   * - 4
+   * - 5
      - the next beat placed against every queued window: inside it or not,
        and the mask of its candidates in the window
-   * - 5
+   * - 6
      - the oldest open window selected, its mask taken, the window retired
        at its last beat
-   * - 5 and 6
+   * - 6 and 7
      - metric P of the candidates
-   * - 7
-     - best candidate of each group of eight
    * - 8
-     - best candidate of the beat, in at most two parts
+     - best candidate of each group of eight
    * - 9
+     - best candidate of the beat, in at most two parts
+   * - 10
      - running peak merged with the beat's best
-   * - 10 and 11
+   * - 11 and 12
      - threshold test and fine offset
-   * - 12
+   * - 13
      - decision registered on ``o_dec``
 
-Z and e take two stages because the products, their sum, the rounding and
-the saturation missed the clock in one (``make synth-tr``). Stage 4 places
-the beat against each of the four queue entries, and the selection in stage
-5 is then a multiplexer. A window written in stage 4 is placed from the
-ports, as the queue will hold it in stage 5. The weights of the next window
-reach the trees only after the last candidate c of the previous grant has
-left them, because FB - c is at least TR_LOOKAHEAD + 3.
+The beat is registered inside the detector and the products take a stage of
+their own because the products, their sum, the rounding and the saturation
+in one stage, driven from the register of bcr_tr_ingress, missed the clock
+(``make synth-tr``). The products in a stage of their own, driven from the
+unit's input port, missed it as well in a synthesis of the detector alone
+(Synthesis, Failing paths of the detector). Stage 5 places the beat against each of
+the four queue entries, and the selection in stage 6 is then a multiplexer.
+A window written in stage 5 is placed from the ports, as the queue will hold
+it in stage 6. The weights of the next window reach the trees only after the
+last candidate c of the previous grant has left them, because FB - c is at
+least TR_LOOKAHEAD + 3. This bound is met with no cycle to spare, so a
+further stage ahead of the trees needs the weights held back by as many
+cycles.
 
 bcr_tr_timing
 -------------
@@ -334,7 +342,7 @@ Memories
      - kind
    * - delay line
      - bcr_tr_ingress
-     - 45 x (5,120 + 26)
+     - 46 x (5,120 + 26)
      - RAM macros behind ``bcr_delay_line``
    * - tone history
      - bcr_tr_timing

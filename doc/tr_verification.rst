@@ -523,7 +523,7 @@ carrier draws, so dispersion is uniform over 0 to 340 ps/nm and DGD over 0 to
      - ``tr/targets/latency`` (``make test``)
      - 4 bursts, W = 128, D = 128, H = 8, L from 512 to 1,535, 16 dB,
        clock offset up to 40 ppm
-     - 5,263 symbols, 55 to 56 cycles, limit 64
+     - 5,263 symbols, 56 to 57 cycles, limit 64
    * - level
      - ``tr/targets/level`` (``make test``)
      - 6 bursts at -12 and 0 dB in turn, 20 dB, L = 640, LEVEL 128
