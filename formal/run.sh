@@ -45,6 +45,8 @@ ci_runs=(
   ". formal/tr_burst/tr_burst.sby bmc8_ci"
   ". formal/tr_burst/tr_burst.sby beats8"
   ". formal/tr_burst/tr_burst.sby cover8"
+  ". formal/tr_drift/tr_drift.sby limit8"
+  ". formal/tr_headroom/tr_headroom.sby window8"
 )
 
 # too slow for every CI run
@@ -66,6 +68,9 @@ full_runs=(
   ". formal/eq_tags/eq_tags.sby cover16"
   ". formal/tr_ingress/tr_ingress.sby grants8"
   ". formal/tr_burst/tr_burst.sby bmc8"
+  ". formal/tr_drift/tr_drift.sby limit64"
+  ". formal/tr_headroom/tr_headroom.sby window64"
+  ". formal/tr_headroom/tr_headroom.sby energy8"
 )
 case $set_name in
   ci) runs=("${ci_runs[@]}") ;;

@@ -6,3 +6,8 @@ rtl/bcr_cordic.sv
 dv/tr/unit/timing/tb.sv
 formal/tr_drift/tr_timing_sva.sv
 formal/tr_drift/tr_timing_bind.sv
+formal/tr_drift/tr_limit_sva.sv
+formal/tr_drift/tr_limit_bind.sv
+formal/tr_headroom/window_sva.sv
+formal/tr_headroom/window_shadow.sv
+formal/tr_headroom/timing_bind.sv

@@ -1,0 +1,102 @@
+module bcr_tr_detect_check
+  import bcr_tr_pkg::*;
+#(
+    parameter bit ENERGY = 1'b0
+) (
+    input logic                                             i_clk,
+    input logic [TR_SPB + 2 * TR_D - 3:2][$bits(tr_zc_t)-1:0] i_z,
+    input logic [                  TR_D - 2:0]                i_re_keep,
+    input logic [                  TR_D - 2:0][          1:0] i_re_form,
+    input logic [                  TR_D - 2:0]                i_re_neg,
+    input logic [                  TR_D - 2:0]                i_im_keep,
+    input logic [                  TR_D - 2:0][          1:0] i_im_form,
+    input logic [                  TR_D - 2:0]                i_im_neg,
+    input logic [                  TR_C_W-1:0]                i_re_ones,
+    input logic [                  TR_C_W-1:0]                i_im_ones,
+    input logic [TR_SPB + 2 * TR_D - 3:0][       TR_ES_W-1:0] i_e
+);
+
+  localparam int REACH = TR_SPB + 2 * TR_D - 2;
+  localparam int TERMS = TR_D - 1;
+
+  // the unit's array ports from the free packed inputs
+  tr_zc_t                   z      [2:REACH-1];
+  logic                     re_keep[   TERMS];
+  logic        [       1:0] re_form[   TERMS];
+  logic                     re_neg [   TERMS];
+  logic                     im_keep[   TERMS];
+  logic        [       1:0] im_form[   TERMS];
+  logic                     im_neg [   TERMS];
+  logic        [TR_ES_W-1:0] e     [   REACH];
+
+  always_comb begin
+    for (int m = 2; m < REACH; m++) begin
+      z[m] = i_z[m];
+    end
+    for (int k = 0; k < TERMS; k++) begin
+      re_keep[k] = i_re_keep[k];
+      re_form[k] = i_re_form[k];
+      re_neg[k]  = i_re_neg[k];
+      im_keep[k] = i_im_keep[k];
+      im_form[k] = i_im_form[k];
+      im_neg[k]  = i_im_neg[k];
+    end
+    for (int m = 0; m < REACH; m++) begin
+      e[m] = i_e[m];
+    end
+  end
+
+  if (ENERGY) begin : g_energy
+    logic [TR_E_W-1:0] energy[TR_SPB];
+
+    bcr_tr_detect_energy #(
+        .STAGES(4)
+    ) u_dut (
+        .i_clk   (i_clk),
+        .i_e     (e),
+        .o_energy(energy)
+    );
+
+    bcr_tr_energy_sva #(
+        .STAGES(4)
+    ) u_sva (
+        .i_clk   (i_clk),
+        .i_e     (e),
+        .o_energy(energy)
+    );
+  end else begin : g_corr
+    logic signed [TR_C_W-1:0] c_re[TR_SPB];
+    logic signed [TR_C_W-1:0] c_im[TR_SPB];
+
+    bcr_tr_detect_corr u_dut (
+        .i_clk    (i_clk),
+        .i_z      (z),
+        .i_re_keep(re_keep),
+        .i_re_form(re_form),
+        .i_re_neg (re_neg),
+        .i_im_keep(im_keep),
+        .i_im_form(im_form),
+        .i_im_neg (im_neg),
+        .i_re_ones(i_re_ones),
+        .i_im_ones(i_im_ones),
+        .o_re     (c_re),
+        .o_im     (c_im)
+    );
+
+    bcr_tr_corr_sva u_sva (
+        .i_clk    (i_clk),
+        .i_z      (z),
+        .i_re_keep(re_keep),
+        .i_re_form(re_form),
+        .i_re_neg (re_neg),
+        .i_im_keep(im_keep),
+        .i_im_form(im_form),
+        .i_im_neg (im_neg),
+        .i_re_ones(i_re_ones),
+        .i_im_ones(i_im_ones),
+        .o_re     (c_re),
+        .o_im     (c_im)
+    );
+  end
+
+endmodule
