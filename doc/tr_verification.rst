@@ -60,7 +60,8 @@ Proofs
 
 Every proof reads the RTL at 8 lanes with TR_W_MAX 4 and TR_D 8
 (``+define+BCR_LANES=8``, ``BCR_TR_W_MAX=4``, ``BCR_TR_D=8``), where
-TR_DL_CYCLES is 41. The units' own checks are named properties with
+TR_DL_CYCLES is 41, except the tasks whose names end in 64, which read the
+production build. The units' own checks are named properties with
 implications, which the proof reader does not take, so each unit is read
 alone with its assertions left out (``--ignore-assertions``) and the checker
 is read after it. A proof starts in reset, and every input that the checker
@@ -110,6 +111,38 @@ and the testbench's concurrent assertions.
      - the drift of every phase entry that leaves the unit lies within one
        symbol (2^16) of the burst's first phase
      - ``a_drift``
+   * - ``bcr_tr_limit_sva``, ``dv/tr/unit/timing``
+     - a model of the phase rule, unwrap and drift limit in 24-bit integers,
+       fed with the rule stage's control word, tests and phases: the unit's
+       phase, base and flag equal the model's, the base lies within 16 bits
+       and the phase within one symbol of it, and every phase entry pushed
+       carries the model's drift and flag
+     - ``a_phase_exact``, ``a_phase_held``, ``a_tail_armed``,
+       ``a_entry_armed``, ``a_entry_drift``
+   * -
+     - after reset the rule stage sees a burst's first beat before any other
+       beat (assumed in the proof)
+     - ``a_first_beat``
+   * - ``bcr_tr_window_shadow``, ``dv/tr/unit/timing``
+     - keeps every beat's tone beside the history and gives the exact sums of
+       each window read, which holds 1 to 2 TR_H_MAX + 1 beats
+     - ``a_window_beats``
+   * - ``bcr_tr_window_sva``, in the shadow
+     - each of the ten window sums and the total power A equal the exact
+       sums of the window's tones
+     - ``a_window``, ``a_power``
+   * - ``bcr_tr_corr_sva``, ``dv/tr/unit/detect``
+     - both parts of C of every candidate equal the exact sum of their D - 1
+       terms two cycles later
+     - ``a_corr_re``, ``a_corr_im``
+   * -
+     - each ones row counts the negated terms of its tree (assumed in the
+       proof)
+     - ``a_corr_ones``
+   * - ``bcr_tr_energy_sva``, ``dv/tr/unit/detect``
+     - E of every candidate equals the exact sum of its D samples, STAGES
+       cycles later
+     - ``a_energy``
 
 In the testbench the ingress checker follows one beat at a time through the
 delay line, the next as soon as the one before has left it, and checks the
@@ -212,29 +245,160 @@ detector's and the timing unit's testbenches.
      - ``make formal-full``
      - 95
      - as bmc8_ci
+   * - ``tr_drift/limit8``
+     - prove, k-induction 3
+     - smtbmc yices
+     - ``make formal``
+     - 18
+     - how the rule's inputs and the control words are formed, which are cut
+       to free values (Drift), and the order of first beats, which is assumed
+   * - ``tr_drift/limit64``
+     - prove, k-induction 3
+     - smtbmc yices
+     - ``make formal-full``
+     - 22
+     - as limit8, in the production build
+   * - ``tr_headroom/window8``
+     - prove, k-induction 4
+     - smtbmc yices
+     - ``make formal``
+     - 10
+     - the history and its addressing: the two entries read for a window are
+       cut to free values that differ by a free exact sum (Headroom)
+   * - ``tr_headroom/window64``
+     - prove, k-induction 4
+     - smtbmc yices
+     - ``make formal-full``
+     - 12
+     - as window8, in the production build
+   * - ``tr_headroom/energy8``
+     - bmc, 6
+     - smtbmc yices
+     - ``make formal-full``
+     - 665
+     - nothing within the energy unit. The trees have no feedback, so every
+       state from step 4 on is reached from free samples, and the check in
+       the last step covers all later cycles.
+   * - ``tr_headroom/corr8``
+     - bmc, 4
+     - smtbmc yices
+     - neither
+     - not finished in 1,800
+     - the weight decode, whose keep, form and sign are free, and the ones
+       rows' count, which is assumed. The bound would cover all later cycles,
+       as for energy8.
 
 The seconds are wall-clock times of each task run alone with ``sby`` on a
 machine shared with other jobs. Every task in the table with a time passed.
 
-The units' accumulators are the burst's beat count, the ingress queue's
-count and the sequence numbers. The beat count and the queue's count are
-proved by induction, because a burst of TR_L_MAX symbols and a full queue lie
-beyond the CI bounds. The sequence numbers and the time wrap by design. The tone history holds running sums that wrap by design, and a
-window is their difference, so it is no accumulator in this sense.
+The burst's beat count and the ingress queue's count are proved by
+induction, because a burst of TR_L_MAX symbols and a full queue lie beyond
+the CI bounds. The time, the timestamps, the beat indices, the sequence
+numbers and the queue and table pointers wrap by design and are not
+accumulators.
+
+Headroom
+~~~~~~~~
+
+The sums below gather values over many terms or beats. Each is checked
+exact, so that none wraps, by the proofs and simulation checks listed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - sum
+     - unit, width
+     - proof
+   * - C, both parts of each candidate
+     - bcr_tr_detect_corr, TR_C_W
+     - ``a_corr_re`` and ``a_corr_im`` in every detector build, and the
+       bound here (``corr8`` does not finish). C is an adder tree over the
+       D - 1 terms of one candidate, formed anew for every candidate, not a
+       running sum. A term is at most 2^TR_Z_W in magnitude, and
+       (D - 1) 2^TR_Z_W lies below 2^(TR_C_W - 1) for every D because
+       TR_C_W = TR_Z_W + 2 + log2(D).
+   * - E of each candidate
+     - bcr_tr_detect_energy, TR_ES_W + j at level j
+     - ``energy8``, and ``a_energy`` in every detector build. Level j holds
+       sums of 2^j samples below 2^TR_ES_W each.
+   * - window sums of the ten tone fields, and A
+     - bcr_tr_timing_engine, TR_TSUM_W and TR_TSUM_W + 2
+     - ``window8`` and ``window64``, and ``a_window`` and ``a_power`` in the
+       timing unit's builds. A window holds at most 2 TR_H_MAX + 1 beats of
+       TR_TONE_W-bit fields.
+   * - the burst's phase (unwrap)
+     - bcr_tr_timing_engine, TR_PHI_W
+     - ``limit8`` and ``limit64`` (``a_phase_exact``): the phase equals the
+       model's 24-bit value, which stays within 2^16 of a 16-bit base.
+   * - the burst's beat count
+     - bcr_tr_interp, TR_LEN_W
+     - ``beats8``
+
+The checkers test the bounds of C, E and the window sums at elaboration
+(``$error``), so every build of the testbenches checks them at its own LANES
+and D. Three sums are not accumulators. The tone history holds running sums
+of the fields that wrap by design modulo 2^TR_TSUM_W, and only the
+differences of two entries are used. The running peak is a maximum of P,
+whose range ``a_fits`` of bcr_tr_detect_square checks in simulation. The
+tone unit's per-beat sums are formed anew for every beat in carry-save rows
+wider than the fields, which its elaboration check requires. None of the
+three is proved.
+
+The tree tasks check one candidate, whose index is the free start value of
+a register without reset, so the proof covers every candidate. ``corr8`` had
+not finished after 30 minutes in this form, nor after 10 minutes with
+candidates 0 and SPB - 1 fixed, so the headroom of C rests on the width
+bound and the simulation checks. A clocked
+assertion is checked one step after the values it samples, so each bound is
+the trees' latency plus two. The candidate is picked by comparing the index
+with each constant. An index by the free value into the unpacked arrays
+failed in the proof where every constant index passed, and an ``anyconst``
+variable was read as a constant, which left the check empty until a fault
+planted in the checker showed it.
+
+The window tasks cut ``hi_1_r`` and ``lo_1_r``, the two history entries of a
+window, to free values whose difference modulo 2^TR_TSUM_W is a free exact
+sum. Each exact sum is bounded by 2 TR_H_MAX + 1 beats at the field's port
+width, unsigned for the four power fields and signed for the others. The
+proof covers the window's difference, the carry-select subtraction and A.
+The history's addressing and the tone values themselves are checked in
+simulation, where ``bcr_tr_window_shadow`` keeps every beat's tone and sums
+the slots that the engine reads.
 
 Drift
 ~~~~~
 
 ``formal/tr_drift`` reads bcr_tr_timing with the tone sums, both CORDICs and
-the gain replaced by free stand-ins, so every phase and every outcome of the
-phase rule is reachable. Decisions and queue pops are free, and a pop comes
-only when its queue holds an entry. No task of it is in either set, because
-none finished. The first phase entry leaves the engine about 45 cycles after
-reset at these sizes. ``drift8`` (abc pdr) had not converged after 15
-minutes, and ``bmc8`` (abc bmc3, depth 50) took several minutes a step from
-step 42 and had reached step 44 after 17 minutes. The drift bound is
-therefore checked only in simulation, by ``a_drift`` in the timing unit's
-testbench and by its comparison of every phase entry with the model.
+the gain replaced by free stand-ins. The tasks ``drift8`` and ``bmc8`` take
+the whole unit and are in neither set, because neither finished: ``drift8``
+(abc pdr) had not converged after 15 minutes, and ``bmc8`` (abc bmc3,
+depth 50) had reached step 44 after 17 minutes. The first phase entry leaves
+the engine about 45 cycles after reset at these sizes.
+
+The limiter tasks ``limit8`` and ``limit64`` prove the drift limit by
+induction on the limiter alone. After flattening, the script cuts the rule
+stage's input registers (the strong and weak tests, pt, p1 and pref) and the
+engine's read-stage control word (``rd_valid_r``, ``rd_ctl_r``) to free
+values, so every phase, every outcome of the phase rule and every order of
+first, later and not-found beats reaches the limiter. The control words
+still pass the unit's own pipeline to the rule stage and to the push. Three
+things are assumed: after reset the rule stage sees a burst's first beat
+before any other (``a_first_beat`` in simulation), p1 has 15 bits as the
+rule stage forms it, and the phase queue is read before it overflows, as
+the interpolator does. ``bcr_tr_limit_sva`` holds the unit's phase, base
+and flag equal to its model of the interface specification's rule, unwrap
+and limit. The proof thus shows that every phase entry pushed carries the
+drift and flag of the specification, that the drift lies within 2^16, and
+that the phase never wraps in its TR_PHI_W bits. The lemmas ``a_count`` and
+``a_slots`` of the check keep every entry in the phase queue within the
+limit, so ``a_drift`` holds at the unit's output.
+
+The proof leaves out how the phases, the tests and the control words are
+formed. The timing unit's testbench compares every phase entry with the
+model, and its drift_1 test reaches the limit both ways. A cover task for
+the limiter (``limit_cover8``) is in neither set, because the first entry
+reaches the queue output after about 24 steps and the run had reached only
+step 8 after 80 seconds.
 
 Planted faults in the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -293,6 +457,25 @@ under ``build/``:
    * - count8
      - a window handed over with an empty queue
      - ``a_pop_held``
+   * - limit8
+     - the lower drift limit at two symbols below the base
+     - ``a_phase_exact`` (induction step)
+   * - limit8
+     - the drift-limit flag kept at a burst's first beat
+     - ``a_phase_exact`` (induction step)
+   * - limit8
+     - a negative phase step zero-extended in the unwrap
+     - ``a_phase_exact`` (induction step)
+   * - window8
+     - the carry-select difference taking the upper half of the wrong borrow
+     - ``a_window``
+   * - energy8
+     - the first level's sums one bit short
+     - ``a_energy``
+   * - corr8
+     - the terms one bit short, found in 38 seconds although the task without
+       the fault does not finish
+     - ``a_corr_re``
 
 In simulation, faults in copies were caught by the bound checkers as well as
 by the testbenches: a drift limit of two symbols (``a_drift``, drift_1), all
