@@ -124,6 +124,10 @@ the training report knows whether the burst reaches T + H symbols. The delay
 line is the shared ``bcr_delay_line`` with a bank depth of 256, one macro
 depth at production, and the sideband waits one cycle so that a truncation,
 known one cycle late, lands on the burst's last kept beat.
+At production the bank is two rows of tiles deep, and each tile column of 64
+bits has its own copy of the bank's read-row register (``ROW_COPY_W`` of 64),
+because a single register selected the row for every bit of ``o_dl_data``
+through a deep buffer tree.
 
 bcr_eq_foe
 ^^^^^^^^^^

@@ -373,7 +373,12 @@ forwards the write data when the address being written is read in the same
 cycle, so the macro's own behavior in that case never shows. The delay line and
 the CPE delay never read the word being written, so they leave the forwarding
 register out, and an assertion in the wrapper checks that the two addresses
-differ. The output of bcr_ram_1p is undefined in the cycle after a write. The
+differ. Where the tiles form more than one row, bcr_ram_1r1w registers the
+row of each read and selects that row for every bit of the read data. The
+parameter ROW_COPIES (1 by default, as in every unit of Bursa-CR) splits the
+read data into that many groups of bits, each selected by its own copy of the
+register, loaded with the same value and kept apart in synthesis. The output
+of bcr_ram_1p is undefined in the cycle after a write. The
 simulation models of the macros are in ``dv/models``. The record slots, the
 job-end queue and the other small tables use flops.
 
@@ -382,7 +387,9 @@ whose depths differ by one word at most. Each bank is a ring with its own
 pointers, and the read data of one bank is the write data of the next, so
 every bit runs from one column of tiles to the next with no read multiplexer.
 A word that a bank reads before it has filled after reset is passed on as not
-valid.
+valid. ``ROW_COPY_W`` gives the ram of each bank a copy of its read-row
+register for every group of that many bits of the word. Bursa-CR leaves it
+at 0, which keeps a single register.
 
 Parameters
 ----------
