@@ -74,4 +74,11 @@ ifeq ($(UNIT),bcr_eq_ingress)
 export MACRO_HOLD_MARGIN = 5
 endif
 
+# The repair after global routing of bcr_eq_ingress found about 1,500 hold
+# faults of its own, and repaired to a margin of zero it left the macro path
+# above 1.9 ps short at BC. It repairs to 5 ps, as the macros do.
+ifeq ($(UNIT),bcr_eq_ingress)
+export HOLD_SLACK_MARGIN = 5
+endif
+
 export POST_FINAL_REPORT_TCL = $(UNIT_REPORT_TCL)
