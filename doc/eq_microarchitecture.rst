@@ -336,11 +336,14 @@ port, on either side.
      - 834
      - 30
 
-Two paths cross a unit without a register, and their ports get the figures
-of a path through a unit. The start of the taps crosses bcr_eq_solve, because
-the taps start in the cycle in which the later of the elimination result and
-P arrives. A TBL_CMD write crosses bcr_eq_regs, which passes the command to
-the table in the cycle of the APB access.
+Three paths cross a unit without a register, and their ports get the
+figures of a path through a unit. The start of the taps crosses bcr_eq_solve,
+because the taps start in the cycle in which the later of the elimination
+result and P arrives. A TBL_CMD write crosses bcr_eq_regs, which passes the
+command to the table in the cycle of the APB access. The read request of
+bcr_eq_cov crosses it, because the first read of R leaves in the cycle of the
+job start, and the first read of P in the cycle in which w arrives where w
+comes after the reads of R.
 
 .. list-table::
    :header-rows: 1
@@ -357,6 +360,11 @@ the table in the cycle of the APB access.
      - ``o_tbl_req_valid``, ``o_tbl_req``
      - APB inputs
      - bcr_eq_solve (``i_tbl_req_valid``, ``i_tbl_req``)
+   * - bcr_eq_cov
+     - ``o_rd_en``, ``o_rd_slot``, ``o_rd_beat``, ``o_rd_tag``
+     - ``i_job_valid``, ``i_job`` and ``i_w_valid``
+     - bcr_eq_ingress (``i_rd_en``, ``i_rd_slot``, ``i_rd_beat``,
+       ``i_rd_tag``)
 
 Ports that are also ports of the block (the AXI4-Stream input in
 bcr_eq_ingress, the output stream and the record in bcr_eq_fir, the APB port
