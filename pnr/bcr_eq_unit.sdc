@@ -38,19 +38,6 @@ array set through_patterns {
     bcr_eq_solve {box_u_taps_i_valid box_u_taps_i_p* box_u_taps_i_et* i_tbl_req_valid i_tbl_req*}
 }
 
-# The elimination rows of bcr_eq_gj and its rest pass values without a
-# register between them, so these ports take figures of their own: the
-# time after the edge at which the value is valid, as an output or an input.
-# The shifted row is valid at 1250 ps and reaches the store of the row above
-# by 1666 ps, which leaves the row's write select 417 ps. At 834 ps
-# synthesis found the shift out of reach, by its estimate with the margin,
-# and relaxed the clock of the whole row. The global shift sh0 is valid at
-# 834 ps, for the row's scaling of A0 at the load.
-array set split_figures {
-    bcr_eq_gj_row {{o_row*} 1250 {i_sh0*} 834 {i_row* i_pivot_row*} 1666}
-    bcr_eq_gj {{box_*_o_row*} 1250 {box_*_i_sh0*} 834 {box_*_i_row* box_*_i_pivot_row*} 1666}
-}
-
 # ports of the block itself, where the unit has them, and the reset on its
 # way to a sub-module laid out apart
 set block_patterns {
@@ -75,14 +62,6 @@ set through_ports {}
 if {[info exists through_patterns($unit)]} {
     set through_ports [port_names $through_patterns($unit)]
 }
-array set split_ports {}
-if {[info exists split_figures($unit)]} {
-    foreach {patterns figure} $split_figures($unit) {
-        foreach name [port_names $patterns] {
-            set split_ports($name) $figure
-        }
-    }
-}
 
 foreach port [all_inputs -no_clocks] {
     if {[get_name $port] in $block_ports} {
@@ -90,9 +69,6 @@ foreach port [all_inputs -no_clocks] {
         set_input_delay -min $port_in_min -clock core_clk $port
     } elseif {[get_name $port] in $through_ports} {
         set_input_delay -max $through_max -clock core_clk -reference_pin $unit_reference $port
-        set_input_delay -min $unit_in_min -clock core_clk -reference_pin $unit_reference $port
-    } elseif {[info exists split_ports([get_name $port])]} {
-        set_input_delay -max $split_ports([get_name $port]) -clock core_clk -reference_pin $unit_reference $port
         set_input_delay -min $unit_in_min -clock core_clk -reference_pin $unit_reference $port
     } else {
         set_input_delay -max $unit_in_max -clock core_clk -reference_pin $unit_reference $port
@@ -105,9 +81,6 @@ foreach port [all_outputs] {
         set_output_delay -min $port_out_min -clock core_clk $port
     } elseif {[get_name $port] in $through_ports} {
         set_output_delay -max [expr {$clock_period - $through_max}] -clock core_clk -reference_pin $unit_reference $port
-        set_output_delay -min $unit_out_min -clock core_clk -reference_pin $unit_reference $port
-    } elseif {[info exists split_ports([get_name $port])]} {
-        set_output_delay -max [expr {$clock_period - $split_ports([get_name $port])}] -clock core_clk -reference_pin $unit_reference $port
         set_output_delay -min $unit_out_min -clock core_clk -reference_pin $unit_reference $port
     } else {
         set_output_delay -max $unit_out_max -clock core_clk -reference_pin $unit_reference $port

@@ -34,13 +34,11 @@ export GDS_ALLOW_EMPTY = fake.*
 ifneq ($(filter $(UNIT),bcr_pow4 bcr_cpe),)
 export CORE_UTILIZATION ?= 25
 # The rest of bcr_eq_fir and of bcr_eq_gj has a port for every net to its
-# filter lanes or elimination rows, so its die is sized for the pins. The
-# 40,584 ports of the rest of bcr_eq_gj, one on every track, need about
-# 1,950 um of die edge.
+# filter lanes or elimination rows, so its die is sized for the pins.
 else ifeq ($(UNIT),bcr_eq_fir)
 export CORE_UTILIZATION ?= 9
 else ifeq ($(UNIT),bcr_eq_gj)
-export CORE_UTILIZATION ?= 8
+export CORE_UTILIZATION ?= 13
 else
 export CORE_UTILIZATION ?= 40
 endif

@@ -160,7 +160,7 @@ module bcr_eq_gj
   int                    sh0_value;
   logic [GJ_SHIFT_W-1:0] sh0;
   logic [GJ_SHIFT_W-1:0] sh0_r;
-  gj_m_t [DIM-1:0]       a0_scaled_row0;
+  gj_m_t                 a0_scaled[R_CORRS];
 
   logic [A0_MAG_W-1:0] full_mag;
 
@@ -177,61 +177,36 @@ module bcr_eq_gj
   assign sh0 = GJ_SHIFT_W'(sh0_value);
 
   always_comb begin
-    for (int col = 0; col < DIM; col++) begin
-      a0_scaled_row0[col] = gj_m_t'(a0_r[a0_index(0, col)] >>> sh0);
+    for (int index = 0; index < R_CORRS; index++) begin
+      a0_scaled[index] = gj_m_t'(a0_r[index] >>> sh0);
     end
   end
 
-  // The working matrix is stored in place and turned by one row and one column at every pivot, so
-  // that the pivot is always at (0, 0). After DIM pivots the order is the original one again.
-  // Row 0, the pivot row, is kept here and every other row in its bcr_eq_gj_row, which scales its
-  // own row of A0 at the load and keeps its own copy of the pivot row.
+  // The pivot, the pivot row and the pivot-column entry of each row drive every lane, so each
+  // is kept in COPIES registers beside the store, loaded with the same value and kept apart in
+  // synthesis, to cut the fan-out.
   localparam int COPIES = 8;
 
-  gj_m_t [DIM-1:0]          mat0_r;
-  gj_m_t                    aside0_r;
-  gj_m_t [DIM:0]            row_out[DIM];
-  gj_m_t [DIM:0]            row_store[DIM];
-  gj_m_t [DIM:0]            row_in[DIM];
-  gj_m_t [DIM:0]            pivot_in;
-  logic  [DIM-1:0][R_W:0]   a0_row[DIM];
-  gj_m_t [DIM:0]            pivot_row;
-  gj_x_t                    mat;
-  gj_m_t [DIM-1:0]          aside;
-  logic                     mul_en;
-  logic                     sub_en;
-  logic                     write_en;
+  // working matrix, stored in place and turned by one row and one column at every pivot so that
+  // the pivot is always at (0, 0); after DIM pivots the order is the original one again
+  gj_x_t mat_r;
+  gj_m_t [DIM-1:0] aside_r;
+  gj_m_t [DIM:0] row_out[DIM];
+  gj_m_t [DIM:0] pivot_row;
+  (* keep *)
+  gj_m_t [COPIES-1:0] pivot_copy_r;
+  (* keep *)
+  gj_m_t [COPIES-1:0] col_copy_r[DIM];
+  (* keep *)
+  gj_m_t [DIM:0] pivot_row_copy_r[COPIES];
+  logic mul_en;
+  logic sub_en;
+  logic write_en;
 
   assign mul_en = run_r && (phase_r == 2'd0);
   assign sub_en = run_r && (phase_r == 2'd1);
   assign write_en = run_r && (phase_r == 2'd2);
-  assign pivot_row = {aside0_r, mat0_r};
-
-  // rows of A0, and the written-back rows turned by one column, diagonal entry last
-  always_comb begin
-    for (int row = 0; row < DIM; row++) begin
-      for (int col = 0; col < DIM; col++) begin
-        a0_row[row][col] = a0_r[a0_index(row, col)];
-      end
-    end
-    for (int col = 1; col < DIM; col++) begin
-      pivot_in[col-1] = row_out[1][col];
-    end
-    pivot_in[DIM-1] = row_out[1][0];
-    pivot_in[DIM]   = row_out[1][DIM];
-    for (int row = 0; row < DIM - 1; row++) begin
-      for (int col = 1; col < DIM; col++) begin
-        row_in[row][col-1] = row_out[row+1][col];
-      end
-      row_in[row][DIM-1] = row_out[row+1][0];
-      row_in[row][DIM]   = row_out[row+1][DIM];
-    end
-    for (int col = 1; col < DIM; col++) begin
-      row_in[DIM-1][col-1] = mat0_r[col];
-    end
-    row_in[DIM-1][DIM-1] = aside0_r;
-    row_in[DIM-1][DIM]   = mat0_r[0];
-  end
+  assign pivot_row = {aside_r[0], mat_r[0]};
 
   for (genvar row = 1; row < DIM; row++) begin : g_row
     bcr_eq_gj_row #(
@@ -239,38 +214,58 @@ module bcr_eq_gj
     ) u_row (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
-        .i_load     (load_r),
-        .i_write    (write_en),
         .i_mul_en   (mul_en),
         .i_sub_en   (sub_en),
-        .i_sh0      (sh0),
-        .i_a0_row   (a0_row[row]),
-        .i_a0_pivot (a0_row[0]),
-        .i_row      (row_in[row]),
-        .i_pivot_row(pivot_in),
-        .o_row      (row_out[row]),
-        .o_store    (row_store[row])
+        .i_pivot    (pivot_copy_r[(row-1)*COPIES/(DIM-1)]),
+        .i_col      (col_copy_r[row]),
+        .i_pivot_row(pivot_row_copy_r[(row-1)*COPIES/(DIM-1)]),
+        .i_row      ({aside_r[row], mat_r[row]}),
+        .o_row      (row_out[row])
     );
   end
 
   assign row_out[0] = '0;
-  assign row_store[0] = pivot_row;
 
   always_ff @(posedge i_clk) begin
     if (load_r) begin
-      sh0_r    <= sh0;
-      mat0_r   <= a0_scaled_row0;
-      aside0_r <= gj_m_t'(1 << ONE_SHIFT);
+      sh0_r <= sh0;
+      for (int row = 0; row < DIM; row++) begin
+        for (int col = 0; col < DIM; col++) begin
+          mat_r[row][col] <= a0_scaled[a0_index(row, col)];
+        end
+        aside_r[row] <= gj_m_t'(1 << ONE_SHIFT);
+        col_copy_r[row] <= {COPIES{a0_scaled[a0_index(row, 0)]}};
+      end
+      pivot_copy_r <= {COPIES{a0_scaled[a0_index(0, 0)]}};
+      for (int copy = 0; copy < COPIES; copy++) begin
+        for (int col = 0; col < DIM; col++) begin
+          pivot_row_copy_r[copy][col] <= a0_scaled[a0_index(0, col)];
+        end
+        pivot_row_copy_r[copy][DIM] <= gj_m_t'(1 << ONE_SHIFT);
+      end
     end else if (write_en) begin
-      mat0_r   <= pivot_in[DIM-1:0];
-      aside0_r <= pivot_in[DIM];
-    end
-  end
-
-  always_comb begin
-    for (int row = 0; row < DIM; row++) begin
-      mat[row]   = row_store[row][DIM-1:0];
-      aside[row] = row_store[row][DIM];
+      for (int row = 1; row < DIM; row++) begin
+        for (int col = 1; col < DIM; col++) begin
+          mat_r[row-1][col-1] <= row_out[row][col];
+        end
+        mat_r[row-1][DIM-1] <= row_out[row][0];
+        aside_r[row-1]      <= row_out[row][DIM];
+        col_copy_r[row-1]   <= {COPIES{row_out[row][1]}};
+      end
+      col_copy_r[DIM-1] <= {COPIES{mat_r[0][1]}};
+      pivot_copy_r      <= {COPIES{row_out[1][1]}};
+      for (int copy = 0; copy < COPIES; copy++) begin
+        for (int col = 1; col < DIM; col++) begin
+          pivot_row_copy_r[copy][col-1] <= row_out[1][col];
+        end
+        pivot_row_copy_r[copy][DIM-1] <= row_out[1][0];
+        pivot_row_copy_r[copy][DIM]   <= row_out[1][DIM];
+      end
+      for (int col = 1; col < DIM; col++) begin
+        mat_r[DIM-1][col-1] <= mat_r[0][col];
+      end
+      mat_r[DIM-1][DIM-1] <= aside_r[0];
+      aside_r[DIM-1]      <= mat_r[0][0];
     end
   end
 
@@ -285,7 +280,7 @@ module bcr_eq_gj
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_valid(loop_done_r),
-        .i_d    (aside[row]),
+        .i_d    (aside_r[row]),
         .o_valid(recip_valid_row[row]),
         .o_ok   (recip_ok[row]),
         .o_nb   (recip_nb[row]),
@@ -304,7 +299,7 @@ module bcr_eq_gj
       gj_r.sh0      <= sh0_r;
       gj_r.nb       <= recip_nb;
       gj_r.q        <= recip_q;
-      gj_r.x        <= mat;
+      gj_r.x        <= mat_r;
     end
   end
 
@@ -339,6 +334,18 @@ module bcr_eq_gj
     @(posedge i_clk) disable iff (!i_rst_n) load_r |-> sh0_value < (1 << GJ_SHIFT_W);
   endproperty
 
+  logic [COPIES-1:0] row_copy_same;
+
+  always_comb begin
+    for (int copy = 0; copy < COPIES; copy++) begin
+      row_copy_same[copy] = (pivot_row_copy_r[copy] == pivot_row);
+    end
+  end
+
+  property p_pivot_row_copies;
+    @(posedge i_clk) disable iff (!i_rst_n) run_r |-> &row_copy_same;
+  endproperty
+
   property p_loop_in_job;
     @(posedge i_clk) disable iff (!i_rst_n) run_r |-> busy_r && !load_r && !take_r;
   endproperty
@@ -353,5 +360,7 @@ module bcr_eq_gj
   assert property (p_sh0_range);
   a_loop_in_job :
   assert property (p_loop_in_job);
+  a_pivot_row_copies :
+  assert property (p_pivot_row_copies);
 
 endmodule

@@ -4,19 +4,15 @@ module bcr_eq_gj_row
 #(
     parameter int COPIES = 4
 ) (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_load,
-    input  logic                          i_write,
-    input  logic                          i_mul_en,
-    input  logic                          i_sub_en,
-    input  logic     [GJ_SHIFT_W-1:0]     i_sh0,
-    input  logic     [DIM-1:0][R_W:0]     i_a0_row,
-    input  logic     [DIM-1:0][R_W:0]     i_a0_pivot,
-    input  gj_m_t    [DIM:0]              i_row,
-    input  gj_m_t    [DIM:0]              i_pivot_row,
-    output gj_m_t    [DIM:0]              o_row,
-    output gj_m_t    [DIM:0]              o_store
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_mul_en,
+    input  logic                   i_sub_en,
+    input  gj_m_t                  i_pivot,
+    input  gj_m_t     [COPIES-1:0] i_col,
+    input  gj_m_t     [DIM:0]      i_pivot_row,
+    input  gj_m_t     [DIM:0]      i_row,
+    output gj_m_t     [DIM:0]      o_row
 );
 
   typedef logic signed [GJ_PROD_W-1:0] prod_t;
@@ -27,8 +23,6 @@ module bcr_eq_gj_row
   localparam int PART_W = GJ_W + HIGH_W + 1;
 
   typedef logic signed [PART_W-1:0] part_t;
-
-  localparam int ONE_SHIFT = GJ_W - 2;
 
   // Lane l of a row holds stored column l, and lane DIM the diagonal entry that the in-place
   // store keeps aside. Lane 0 is the pivot column: its own entry there is taken as zero, the
@@ -54,50 +48,10 @@ module bcr_eq_gj_row
     return part_t'(high) * part_t'(value);
   endfunction
 
-  // lanes served by each copy of the pivot and of the row's pivot-column entry
+  // lanes served by each copy of the row's pivot-column entry
   function automatic int copy_of(input int lane);
     return lane * COPIES / (DIM + 1);
   endfunction
-
-  // store row and operand copies
-  // The row keeps its own entries of the in-place store and its own copy of the pivot row, so
-  // that the products start from its registers. It scales its own row of A0 and the pivot row
-  // at the load, and takes the turned rows from the row below and from row 1 at each write-back.
-  // The pivot and the pivot-column entry each drive every lane, so they are kept in COPIES
-  // registers, loaded with the same value and kept apart in synthesis.
-  gj_m_t [DIM:0] store_r;
-  gj_m_t [DIM:1] pivot_row_r;
-  (* keep *)
-  gj_m_t [COPIES-1:0] pivot_copy_r;
-  (* keep *)
-  gj_m_t [COPIES-1:0] col_copy_r;
-  gj_m_t [DIM:0] next_row;
-  gj_m_t [DIM:0] next_pivot_row;
-
-  always_comb begin
-    if (i_load) begin
-      for (int col = 0; col < DIM; col++) begin
-        next_row[col]       = gj_m_t'($signed(i_a0_row[col]) >>> i_sh0);
-        next_pivot_row[col] = gj_m_t'($signed(i_a0_pivot[col]) >>> i_sh0);
-      end
-      next_row[DIM]       = gj_m_t'(1 << ONE_SHIFT);
-      next_pivot_row[DIM] = gj_m_t'(1 << ONE_SHIFT);
-    end else begin
-      next_row       = i_row;
-      next_pivot_row = i_pivot_row;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_load || i_write) begin
-      store_r      <= next_row;
-      pivot_row_r  <= next_pivot_row[DIM:1];
-      pivot_copy_r <= {COPIES{next_pivot_row[0]}};
-      col_copy_r   <= {COPIES{next_row[0]}};
-    end
-  end
-
-  assign o_store = store_r;
 
   // products
   part_t a_low_r[DIM+1];
@@ -109,13 +63,13 @@ module bcr_eq_gj_row
 
   always_comb begin
     for (int l = 0; l <= DIM; l++) begin
-      a_operand[l] = (l == 0) ? '0 : store_r[l];
+      a_operand[l] = (l == 0) ? '0 : i_row[l];
       if (l == 0) begin
-        b_operand[l] = pivot_row_r[DIM];
+        b_operand[l] = i_pivot_row[DIM];
       end else if (l == DIM) begin
         b_operand[l] = '0;
       end else begin
-        b_operand[l] = pivot_row_r[l];
+        b_operand[l] = i_pivot_row[l];
       end
     end
   end
@@ -123,10 +77,10 @@ module bcr_eq_gj_row
   always_ff @(posedge i_clk) begin
     if (i_mul_en) begin
       for (int l = 0; l <= DIM; l++) begin
-        a_low_r[l]  <= low_part(pivot_copy_r[copy_of(l)][LOW_W-1:0], a_operand[l]);
-        a_high_r[l] <= high_part(pivot_copy_r[copy_of(l)][GJ_W-1:LOW_W], a_operand[l]);
-        b_low_r[l]  <= low_part(col_copy_r[copy_of(l)][LOW_W-1:0], b_operand[l]);
-        b_high_r[l] <= high_part(col_copy_r[copy_of(l)][GJ_W-1:LOW_W], b_operand[l]);
+        a_low_r[l]  <= low_part(i_pivot[LOW_W-1:0], a_operand[l]);
+        a_high_r[l] <= high_part(i_pivot[GJ_W-1:LOW_W], a_operand[l]);
+        b_low_r[l]  <= low_part(i_col[copy_of(l)][LOW_W-1:0], b_operand[l]);
+        b_high_r[l] <= high_part(i_col[copy_of(l)][GJ_W-1:LOW_W], b_operand[l]);
       end
     end
   end
@@ -169,8 +123,6 @@ module bcr_eq_gj_row
   end
 
   // leading-sign shift to GJ_W bits
-  // The shifted row leaves the row unregistered. bcr_eq_gj turns it and writes it into the store
-  // of the row above in the same cycle, with no logic but the load select on the way.
   logic [GJ_SHIFT_W-1:0] row_nb;
 
   assign row_nb = GJ_SHIFT_W'(bit_length(mag_or_r));
@@ -198,9 +150,8 @@ module bcr_eq_gj_row
     end
   end
 
-  property p_copies;
-    @(posedge i_clk) disable iff (!i_rst_n)
-        i_mul_en |-> col_copy_r == {COPIES{store_r[0]}} && pivot_copy_r == {COPIES{pivot_copy_r[0]}};
+  property p_col_copies;
+    @(posedge i_clk) disable iff (!i_rst_n) i_mul_en |-> i_col == {COPIES{i_row[0]}};
   endproperty
 
   property p_product_headroom;
@@ -211,8 +162,8 @@ module bcr_eq_gj_row
     @(posedge i_clk) disable iff (!i_rst_n) i_sub_en |=> &norm_fits && (int'(row_nb) < GJ_PROD_W);
   endproperty
 
-  a_copies :
-  assert property (p_copies);
+  a_col_copies :
+  assert property (p_col_copies);
   a_product_headroom :
   assert property (p_product_headroom);
   a_shift_range :

@@ -22,9 +22,9 @@ SYNTH_EQ_UNITS := bcr_eq_ingress bcr_eq_foe bcr_eq_cov bcr_eq_solve bcr_eq_sched
 # flat, the block held 17 GB and had not finished after 25 minutes.
 SYNTH_EQ_BUILT_ONCE := bcr_eq_fir_lane
 
-# The copies of the pivot and the pivot-column entry in each row of bcr_eq_gj
-# exist to cut the fan-out into the row multipliers, so they stay apart here,
-# as they are in a layout.
+# The copies of the pivot, the pivot row and the pivot-column entries in
+# bcr_eq_gj exist to cut the fan-out into the row multipliers, so they stay
+# apart here, as they are in a layout.
 SYNTH_EQ_KEEPS := honour
 
 # Bursa-TR, with the corner, libraries and margin below
