@@ -172,40 +172,12 @@ is kept in place, DIM x DIM plus one diagonal entry per row, and turned by one
 row and one column at each pivot so that the pivot always sits at (0, 0) and
 no wide multiplexer is needed. A pivot takes three cycles: the two products of
 every entry, taken in halves of the shared factor, then the subtract with the
-row's magnitude OR, then the leading-sign shift and the write back. The
-reciprocals of the final pivots come from a 256-entry seed table, one Newton
-step and a remainder check that makes the result the exact floor, nine stages
-per row after the loop. At K = 7 the result is ready 97
+row's magnitude OR, then the leading-sign shift and the write back. The pivot
+and each row's pivot-column entry have eight copies to cut the multiplier
+fan-out. The reciprocals of the final pivots come from a 256-entry seed
+table, one Newton step and a remainder check that makes the result the exact
+floor, nine stages per row after the loop. At K = 7 the result is ready 97
 cycles after the correlations, against GJ_LAT = 98.
-
-Row 0, the pivot row, is kept in bcr_eq_gj. Each other row is kept in its own
-bcr_eq_gj_row, which multiplies from its own registers. In the load cycle
-every row scales its own row of A0 and row 0 of A0 by sh0. In the write-back
-cycle it takes the shifted row of the row below it and that of row 1, each
-turned by one column, straight from those rows. The last row takes row 0
-from bcr_eq_gj instead.
-
-.. list-table::
-   :header-rows: 1
-
-   * - register of bcr_eq_gj_row
-     - holds
-     - written from
-   * - ``store_r``
-     - the row's DIM entries and its diagonal entry kept aside
-     - its row of A0, or the row below
-   * - ``pivot_row_r``
-     - the pivot row but its first entry
-     - row 0 of A0, or row 1
-   * - ``pivot_copy_r``
-     - eight copies of the pivot
-     - the first entry of the pivot row that ``pivot_row_r`` takes
-   * - ``col_copy_r``
-     - eight copies of the row's pivot-column entry
-     - the first entry of the row that ``store_r`` takes
-
-The copies of the pivot and the pivot-column entry each serve a group of
-lanes, to cut the multiplier fan-out, and are kept apart in synthesis.
 
 bcr_eq_taps
 ^^^^^^^^^^^
@@ -311,30 +283,10 @@ laid out once.
      - bcr_eq_fir
      - 64, one for each lane
 
-The write-back of bcr_eq_gj has no register between the shift in one row
-and the store of the row above it, nor the load between the global shift in
-bcr_eq_gj and the scaling in each row. Their ports get the figures below.
-Each figure is the time after the edge at which the value is valid at the
-port, on either side.
-
-.. list-table::
-   :header-rows: 1
-
-   * - ports
-     - maximum (ps)
-     - minimum (ps)
-   * - the shifted row: ``o_row`` of bcr_eq_gj_row and the inputs of the
-       rest of bcr_eq_gj that it drives
-     - 1250
-     - 30
-   * - the next rows: ``i_row`` and ``i_pivot_row`` of bcr_eq_gj_row and the
-       outputs of the rest that drive them
-     - 1666
-     - 30
-   * - the global shift: ``i_sh0`` of bcr_eq_gj_row and the outputs of the
-       rest that drive it
-     - 834
-     - 30
+bcr_eq_gj_row does not fit these budgets. A row multiplies its operands in
+the cycle in which they leave the kept copies and the store of bcr_eq_gj, and
+its output is shifted in the cycle that writes it back into the store, so
+both of its boundaries lie inside paths of nearly a full period.
 
 Three paths cross a unit without a register, and their ports get the
 figures of a path through a unit. The start of the taps crosses bcr_eq_solve,
