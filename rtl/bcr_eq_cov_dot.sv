@@ -102,10 +102,17 @@ module bcr_eq_cov_dot
     rows[ROWS-1] = OFFSETS;
   end
 
-  // pipeline control
+  // pipeline control. The dot products of a unit share their add and first
+  // inputs, and the add and clear of each accumulator reach every bit of it.
+  // Each instance keeps its own registers, kept apart in synthesis so that
+  // they are placed among their loads.
+  (* keep *)
   logic a_add_r;
+  (* keep *)
   logic a_first_r;
+  (* keep *)
   logic b_add_r;
+  (* keep *)
   logic b_first_r;
 
   always_ff @(posedge i_clk) begin
