@@ -794,7 +794,8 @@ The timing accuracy of ``make tr-targets``, with the error std against DGD at
 
 Every target was met in the runs above: the tests of ``tr/targets`` in both
 simulators (``endtoend_short`` in the team simulator only), and ``make
-tr-targets`` in one run with two jobs. One burst
+tr-targets`` in one run with two jobs from a clean clone of the release
+(the detector pipeline of TR_DET_PIPE = 14), which gave the figures above. One burst
 at 8 dB (``acc_snr8_2``, seq 22, at -11.9 dB with 10.8 ps of DGD) was found
 by neither the RTL, the bit-accurate model nor the double model, so it has no
 timing error and is left out of that point. It is a detection miss at 8 dB on
@@ -879,10 +880,12 @@ run outside the tests, a timing error of 1/8, 1/4 and 1/2 symbol on the
 ideally timed symbols of 20 bursts at 12 dB cost 0.34, 1.19 and 2.34 dB, so
 the limit catches a constant timing error from about 0.15 symbol.
 
-``make tr-targets`` took 32 minutes with two jobs on a loaded machine and
-2,349 s of CPU time in all, 21 s to 63 s a detection part, 28 s to 41 s an
-accuracy part, 102 s to 110 s an end-to-end part of 2,304-symbol bursts and
-270 s to 291 s one of 200-beat bursts. ``endtoend_short`` took 12 s and 21 s
+``make tr-targets`` took 19.5 minutes with two jobs in its last run, from a
+clean clone of the release, and 1,537 s of CPU time as the test runner counts
+it: 17 s to 32 s a detection part, 18 s to 23 s an accuracy part, 63 s to
+73 s an end-to-end part of 2,304-symbol bursts and 171 s to 182 s one of
+200-beat bursts. An earlier run on a more loaded machine took 32 minutes and
+2,349 s. ``endtoend_short`` took 12 s and 21 s
 of CPU time in two runs. The production build of the testbench took 16 minutes to build in
 Verilator on one core, so ``make test`` runs ``latency``, ``level`` and
 ``endtoend_short`` in the team simulator only and leaves their Verilator runs
