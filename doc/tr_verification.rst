@@ -143,6 +143,19 @@ and the testbench's concurrent assertions.
      - E of every candidate equals the exact sum of its D samples, STAGES
        cycles later
      - ``a_energy``
+   * - ``bcr_tr_rows_sva``, bcr_tr_detect_corr in ``corr8_lemmas``
+     - for every candidate and part, row k - 1 plus the term's sign bit is
+       term k modulo 2^TR_C_W, the last row is the ones input, and every
+       term lies within 2^TR_Z_W
+     - ``a_rows_re``, ``a_rows_im``, ``a_rows_ones``, ``a_rows_range``
+   * - ``bcr_tr_sum_sva``, each bcr_tr_detect_sum in ``corr8_lemmas``
+     - each group of three rows and the sum and carry rows it gives have the
+       same sum modulo 2^W, each row left over passes unchanged, each level
+       takes the rows of the one before (after the register, those of the
+       cycle before), and the output is the sum of the last two rows a
+       cycle later
+     - ``a_sum_group``, ``a_sum_rest``, ``a_sum_link``, ``a_sum_in``,
+       ``a_sum_out``
 
 In the testbench the ingress checker follows one beat at a time through the
 delay line, the next as soon as the one before has left it, and checks the
@@ -279,14 +292,24 @@ detector's and the timing unit's testbenches.
      - nothing within the energy unit. The trees have no feedback, so every
        state from step 4 on is reached from free samples, and the check in
        the last step covers all later cycles.
+   * - ``tr_headroom/corr8_lemmas``
+     - prove
+     - abc fraig; pdr
+     - ``make formal-full``
+     - 410
+     - the weight decode, whose keep, form and sign are free, and the ones
+       rows' count, which the lemmas do not need and the combination below
+       takes as given. The lemmas cover every candidate, both parts and all
+       32 trees in every cycle; they are combined into the exact sums by
+       the reasoning under Headroom, not by the tool.
    * - ``tr_headroom/corr8``
      - bmc, 4
      - smtbmc yices
      - neither
      - not finished in 1,800
-     - the weight decode, whose keep, form and sign are free, and the ones
-       rows' count, which is assumed. The bound would cover all later cycles,
-       as for energy8.
+     - the direct form of corr8_lemmas' result, ``a_corr_re`` and
+       ``a_corr_im`` at the outputs: as corr8_lemmas. The bound would cover
+       all later cycles, as for energy8.
 
 The seconds are wall-clock times of each task run alone with ``sby`` on a
 machine shared with other jobs. Every task in the table with a time passed.
@@ -311,8 +334,10 @@ exact, so that none wraps, by the proofs and simulation checks listed:
      - proof
    * - C, both parts of each candidate
      - bcr_tr_detect_corr, TR_C_W
-     - ``a_corr_re`` and ``a_corr_im`` in every detector build, and the
-       bound here (``corr8`` does not finish). C is an adder tree over the
+     - ``a_corr_re`` and ``a_corr_im`` in every detector build, the bound
+       here, and ``corr8_lemmas`` at 8 lanes and D = 8, whose lemmas give
+       the exact sums as shown below (the direct form, ``corr8``, does not
+       finish). C is an adder tree over the
        D - 1 terms of one candidate, formed anew for every candidate, not a
        running sum. A term is at most 2^TR_Z_W in magnitude, and
        (D - 1) 2^TR_Z_W lies below 2^(TR_C_W - 1) for every D because
@@ -344,17 +369,57 @@ tone unit's per-beat sums are formed anew for every beat in carry-save rows
 wider than the fields, which its elaboration check requires. None of the
 three is proved.
 
-The tree tasks check one candidate, whose index is the free start value of
-a register without reset, so the proof covers every candidate. ``corr8`` had
-not finished after 30 minutes in this form, nor after 10 minutes with
-candidates 0 and SPB - 1 fixed, so the headroom of C rests on the width
-bound and the simulation checks. A clocked
+The bounded tree tasks (``energy8``, ``corr8``) check one candidate, whose
+index is the free start value of a register without reset, so the proof
+covers every candidate. A clocked
 assertion is checked one step after the values it samples, so each bound is
 the trees' latency plus two. The candidate is picked by comparing the index
 with each constant. An index by the free value into the unpacked arrays
 failed in the proof where every constant index passed, and an ``anyconst``
 variable was read as a constant, which left the check empty until a fault
 planted in the checker showed it.
+
+``corr8``, which checks ``a_corr_re`` and ``a_corr_im`` at the outputs, had
+not finished after 30 minutes, nor after 10 minutes with candidates 0 and
+SPB - 1 fixed; in prove mode with abc pdr it was still timing out in frame 3
+after 40 minutes, and smtbmc bitwuzla had not passed step 3 after 10
+minutes. The carry-save tree alone is hard in that form: one tree of 8 rows
+of 17 bits against a plain sum, with its registers cut, took 159 s in ABC's
+``iprove``, and the unit with its trees replaced by plain sums had not
+finished after 9 minutes. ``corr8_lemmas`` instead proves local lemmas, in
+prove mode, on every tree of every candidate, with ``bcr_tr_rows_sva`` bound
+into bcr_tr_detect_corr and ``bcr_tr_sum_sva`` into each bcr_tr_detect_sum
+(``formal/tr_headroom/lemma_check.sv``); both read the rows of the unit by
+name. SAT sweeping (``fraig``) proves each combinational lemma on its own
+before PDR takes the rest; with smtbmc yices the row lemmas of one
+candidate took seconds, but all the lemmas of the 16 candidates together had
+not finished after 11 minutes. For a tree of candidate c and one part, with t_k its exact term k
+(keep, form and sign free), n_k the term's sign bit and W = TR_C_W:
+
+1. ``a_rows_re``, ``a_rows_im``: row k - 1 + n_k = t_k modulo 2^W, for k = 1
+   to D - 1, and ``a_rows_ones``: row D - 1 is the ones input.
+2. ``a_sum_group``: the three rows of each group of a level's input and the
+   sum and carry rows they give have the same sum modulo 2^W, and
+   ``a_sum_rest``: each row left over is passed on unchanged. The groups
+   and the rows left over take each input row once and give each row of the
+   level once (the checker's elaboration test of the counts), so each level
+   keeps the sum of its input rows modulo 2^W.
+3. ``a_sum_in``, ``a_sum_link``: level 0 is the input rows, each level's
+   input is the rows of the level before, and the input of the level after
+   the register is the rows of level LEVELS_A a cycle earlier.
+   ``a_sum_out``: o_sum is the sum of the last level's two rows a cycle
+   earlier.
+4. ``a_rows_range``: each t_k lies within -2^TR_Z_W and 2^TR_Z_W.
+
+By 2 and 3, C at cycle t + 2 is the sum of the tree's input rows at cycle t
+modulo 2^W; by 1 that is the sum of t_k - n_k over the D - 1 terms plus the
+ones input, which is the sum of the t_k where the ones row counts the
+negated terms (``a_corr_ones``, checked in simulation). By 4 that sum lies
+within (D - 1) 2^TR_Z_W < 2^(W - 1), the bound that ``bcr_tr_corr_sva``
+tests at elaboration, so the signed W-bit C equals it: neither part wraps.
+The combination is by hand, and the lemma checkers are bound only in the
+proof; the detector testbench checks the result itself
+(``a_corr_re``, ``a_corr_im``).
 
 The window tasks cut ``hi_1_r`` and ``lo_1_r``, the two history entries of a
 window, to free values whose difference modulo 2^TR_TSUM_W is a free exact
@@ -404,7 +469,9 @@ Planted faults in the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each property was shown to fail on a fault planted in a copy of the sources
-under ``build/``:
+under ``build/`` (for corr8_lemmas, a copy outside the repository, run
+alone with ``sby``; of its lemmas, ``a_sum_in`` and ``a_rows_range`` were
+not given a fault of their own):
 
 .. list-table::
    :header-rows: 1
@@ -476,6 +543,24 @@ under ``build/``:
      - the terms one bit short, found in 38 seconds although the task without
        the fault does not finish
      - ``a_corr_re``
+   * - corr8_lemmas
+     - the terms one bit short (216 s)
+     - ``a_rows_im``
+   * - corr8_lemmas
+     - the carry rows of each carry-save level not shifted (211 s)
+     - ``a_sum_group`` at levels 1 to 3
+   * - corr8_lemmas
+     - the row left over at the third level replaced by zero (191 s)
+     - ``a_sum_rest``
+   * - corr8_lemmas
+     - the final add a subtraction (226 s)
+     - ``a_sum_out``
+   * - corr8_lemmas
+     - bit 0 of the first row cleared in the register after level 0 (237 s)
+     - ``a_sum_link``
+   * - corr8_lemmas
+     - candidate 3's real ones row one more than the input (220 s)
+     - ``a_rows_ones``
 
 In simulation, faults in copies were caught by the bound checkers as well as
 by the testbenches: a drift limit of two symbols (``a_drift``, drift_1), all

@@ -71,6 +71,7 @@ full_runs=(
   ". formal/tr_drift/tr_drift.sby limit64"
   ". formal/tr_headroom/tr_headroom.sby window64"
   ". formal/tr_headroom/tr_headroom.sby energy8"
+  ". formal/tr_headroom/tr_headroom.sby corr8_lemmas"
 )
 case $set_name in
   ci) runs=("${ci_runs[@]}") ;;
