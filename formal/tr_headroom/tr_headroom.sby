@@ -14,7 +14,8 @@ window64 window
 corr8: mode bmc
 corr8: depth 4
 # The lemmas of every tree and candidate, proved for all cycles. Each is local, so SAT
-# sweeping before PDR proves the combinational ones outright (doc/tr_verification.rst).
+# sweeping before PDR proves the combinational ones outright (Bursa-TR verification,
+# Headroom).
 corr8_lemmas: mode prove
 energy8: mode bmc
 energy8: depth 6
