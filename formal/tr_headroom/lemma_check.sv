@@ -13,8 +13,7 @@ module bcr_tr_lemma_check
     input logic [             TR_C_W-1:0]                     i_im_ones
 );
 
-  // bcr_tr_detect_corr on free samples and weights, with the lemma checkers bound into it and
-  // into each of its trees. The ones rows are free too: no lemma needs their count.
+  // the ones rows are free too, since no lemma needs their count
 
   localparam int REACH = TR_SPB + 2 * TR_D - 2;
   localparam int TERMS = TR_D - 1;

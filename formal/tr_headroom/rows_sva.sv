@@ -13,12 +13,7 @@ module bcr_tr_rows_sva
     input logic   [TR_C_W-1:0] i_im_ones
 );
 
-  // Lemmas on the rows that bcr_tr_detect_corr, into which this checker is bound, gives each
-  // candidate's trees, read by name from the unit: row k - 1 plus its sign bit is term k modulo
-  // 2^TR_C_W (a_rows_re, a_rows_im), the last row is the ones input (a_rows_ones), and every
-  // term lies within 2^TR_Z_W (a_rows_range). With the sum lemmas of bcr_tr_sum_sva, and ones
-  // rows that count the negated terms, they give the exact sums that bcr_tr_corr_sva checks
-  // (doc/tr_verification.rst, Headroom). No lemma needs the ones rows' count.
+  // the rows are read by name from the unit
 
   localparam int TERMS = TR_D - 1;
   localparam int EXACT_W = TR_C_W + 2;

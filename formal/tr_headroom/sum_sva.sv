@@ -9,13 +9,7 @@ module bcr_tr_sum_sva #(
     input logic signed [W-1:0] o_sum
 );
 
-  // Lemmas on the carry-save tree of bcr_tr_detect_sum, into which this checker is bound. The
-  // level rows are read by name from the tree. Each group of three rows gives a sum and a carry
-  // row of the same sum modulo 2^W (a_sum_group), each row left over passes unchanged
-  // (a_sum_rest), level 0 is the input (a_sum_in), each level takes the rows of the level
-  // before, or after the register their values a cycle earlier (a_sum_link), and the output is
-  // the last two rows' sum a cycle earlier (a_sum_out). doc/tr_verification.rst (Headroom)
-  // combines them: o_sum is the sum of the input rows two cycles earlier, modulo 2^W.
+  // the level rows are read by name from the tree
 
   function automatic int next_rows(input int rows);
     return (rows > 2) ? 2 * (rows / 3) + rows % 3 : rows;
@@ -81,8 +75,7 @@ module bcr_tr_sum_sva #(
       $error("bcr_tr_sum_sva: level %0d has %0d rows for %0d", level, COUNT, PREV);
     end
 
-    // Each group of three rows of the level before gives a sum row and a carry row with the
-    // same sum, and each row left over is passed on unchanged.
+    // groups of three and rows left over
     logic group_ok;
     logic rest_ok;
     logic link_ok;
