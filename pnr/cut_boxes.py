@@ -139,10 +139,15 @@ def plain(name):
     return re.sub(r"_+", "_", re.sub(r"[^A-Za-z0-9]", "_", name.lstrip("\\"))).strip("_")
 
 
+def spaced(name):
+    # an escaped name ends at white space, so one must follow it
+    return name + " " if name.startswith("\\") else name
+
+
 def write_connection(bits):
     if len(bits) == 1:
-        return bits[0]
-    return "{ " + ", ".join(bits) + " }"
+        return spaced(bits[0])
+    return "{ " + ", ".join(spaced(bit) for bit in bits) + " }"
 
 
 def join(args):
@@ -296,7 +301,7 @@ def main():
         if tokens[0] == "wire" and tokens[-1] in dropped_wires:
             continue
         words = [renamed.get(token, token) for token in tokens]
-        out_lines.append("  " + " ".join(words) + ";")
+        out_lines.append("  " + " ".join(words[:-1] + [spaced(words[-1])]) + ";")
     for number, (label, port) in enumerate(buffered):
         out_lines.append(f"  {buffer_cell} box_feed_{number} ( .{buffer_in}({label}), .{buffer_out}({port}) );")
     out_lines.append("endmodule")
