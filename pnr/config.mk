@@ -38,7 +38,7 @@ export CORE_UTILIZATION ?= 25
 else ifeq ($(UNIT),bcr_eq_fir)
 export CORE_UTILIZATION ?= 9
 else ifeq ($(UNIT),bcr_eq_gj)
-export CORE_UTILIZATION ?= 13
+export CORE_UTILIZATION ?= 8
 else
 export CORE_UTILIZATION ?= 40
 endif
