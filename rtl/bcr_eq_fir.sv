@@ -308,7 +308,8 @@ module bcr_eq_fir
   endproperty
 
   property p_switch_at_first;
-    @(posedge i_clk) disable iff (!i_rst_n) !$stable(active_r) |-> $past(in_first);
+    @(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) && !$stable(active_r) |-> $past(in_first);
   endproperty
 
   property p_set_not_pending;
