@@ -4,16 +4,19 @@ set clock_period 2083
 
 create_clock -name core_clk -period $clock_period [get_ports i_clk]
 
-# The unit's neighbours hang on the same balanced clock tree, so the ports
-# between units are timed from the clock at one of the unit's own registers.
-# The block's ports keep the clock at i_clk.
+# Every port is timed from the clock at one of the unit's own registers,
+# since all units hang on the same balanced clock tree of the block.
 set unit_reference [lindex [all_registers -edge_triggered -clock_pins] 0]
 
-# block ports, from the interface specification (Port timing)
-set port_in_max 417
-set port_in_min 30
-set port_out_max 417
-set port_out_min -30
+# delay of the block's clock tree from i_clk to its registers (microarchitecture, Unit boundary timing)
+set block_clock_latency 800
+
+# block ports, from the interface specification (Port timing), moved from
+# the block's i_clk to the registers
+set port_in_max [expr {417 - $block_clock_latency}]
+set port_in_min [expr {30 - $block_clock_latency}]
+set port_out_max [expr {417 + $block_clock_latency}]
+set port_out_min [expr {$block_clock_latency - 30}]
 
 # unit ports, from the microarchitecture (Unit boundary timing)
 set unit_in_max 417
@@ -46,8 +49,8 @@ foreach pattern $through_patterns {
 
 foreach port [all_inputs -no_clocks] {
     if {[get_name $port] in $block_ports} {
-        set_input_delay -max $port_in_max -clock core_clk $port
-        set_input_delay -min $port_in_min -clock core_clk $port
+        set_input_delay -max $port_in_max -clock core_clk -reference_pin $unit_reference $port
+        set_input_delay -min $port_in_min -clock core_clk -reference_pin $unit_reference $port
     } elseif {[get_name $port] in $through_ports} {
         set_input_delay -max $through_max -clock core_clk -reference_pin $unit_reference $port
         set_input_delay -min $unit_in_min -clock core_clk -reference_pin $unit_reference $port
@@ -58,8 +61,8 @@ foreach port [all_inputs -no_clocks] {
 }
 foreach port [all_outputs] {
     if {[get_name $port] in $block_ports} {
-        set_output_delay -max $port_out_max -clock core_clk $port
-        set_output_delay -min $port_out_min -clock core_clk $port
+        set_output_delay -max $port_out_max -clock core_clk -reference_pin $unit_reference $port
+        set_output_delay -min $port_out_min -clock core_clk -reference_pin $unit_reference $port
     } elseif {[get_name $port] in $through_ports} {
         set_output_delay -max [expr {$clock_period - $through_max}] -clock core_clk -reference_pin $unit_reference $port
         set_output_delay -min $unit_out_min -clock core_clk -reference_pin $unit_reference $port

@@ -53,12 +53,32 @@ def corner_figures(path):
 
 def worst_path(path, corner, delay):
     text = read(path)
-    section = text.split(f"\nworst path {corner} {delay}\n", 1)[1].split("\nworst path ", 1)[0]
+    section = text.split(f"\nworst path {corner} {delay}\n", 1)[1]
+    section = re.split(r"\n(?:worst path|clock latency) ", section, maxsplit=1)[0]
     start = re.search(r"^Startpoint: (\S+)", section, re.MULTILINE)
     end = re.search(r"^Endpoint: (\S+)", section, re.MULTILINE)
     if start is None or end is None:
         raise ReportError(f"{path}: no path in the {delay} section at {corner}")
     return start.group(1), end.group(1)
+
+
+def clock_latency(path):
+    """Earliest and latest clock arrival at the registers by corner, rising edge."""
+    text = read(path)
+    latency = {}
+    for corner in CORNERS:
+        parts = text.split(f"\nclock latency {corner}\n", 1)
+        if len(parts) != 2:
+            raise ReportError(f"{path}: no clock latency section at {corner}")
+        section = parts[1].split("\nclock latency ", 1)[0]
+        rise = section.split("rise -> rise\n", 1)
+        if len(rise) != 2:
+            raise ReportError(f"{path}: no rising edge in the clock latency at {corner}")
+        match = re.search(r"^\s*(-?[\d.]+)\s+(-?[\d.]+) latency$", rise[1], re.MULTILINE)
+        if match is None:
+            raise ReportError(f"{path}: cannot read the clock latency at {corner}")
+        latency[corner] = (float(match.group(1)), float(match.group(2)))
+    return latency
 
 
 def drc_count(route_log):
@@ -99,6 +119,7 @@ def main():
     failures = []
     try:
         figures = corner_figures(corners)
+        latency = clock_latency(corners)
         drc = drc_count(logs / "5_2_route.log")
         seconds = number(r"^(\d+)$", read(args.folder / "seconds"), args.folder / "seconds")
         memory = peak_memory(args.folder, logs)
@@ -128,6 +149,8 @@ def main():
           f" {figures['setup_BC']:>9.1f} {figures['hold_BC']:>8.1f} {drc:>4d}"
           f" {figures['unrouted']:>9.0f} {seconds / 60:>8.1f} {memory:>8.1f}"
           f"  {'equal' if equivalence == '0' else 'exit ' + equivalence}")
+    print(f"{args.unit}: clock latency (ps)" + "".join(
+        f" {corner} {latency[corner][0]:.1f} to {latency[corner][1]:.1f}" for corner in CORNERS))
     for failure in failures:
         print(f"{args.unit}: FAIL: {failure}")
     return 1 if failures else 0

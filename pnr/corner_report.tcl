@@ -50,3 +50,11 @@ foreach corner $::env(CORNERS) {
     }
 }
 close $channel
+
+# clock arrival at the registers by corner, the unit's own insertion delay
+foreach corner $::env(CORNERS) {
+    set channel [open $report_file a]
+    puts $channel "clock latency $corner"
+    close $channel
+    report_clock_latency -corner $corner -digits 1 >> $report_file
+}
