@@ -60,9 +60,17 @@ ifeq ($(UNIT),bcr_eq_fir)
 export HOLD_SLACK_MARGIN = 10
 endif
 
-# hold repair of the block's input stream
-ifneq ($(filter $(UNIT),bcr_ingress bcr_eq_ingress),)
+# hold repair of the block's input stream, and in Bursa-CR of every block
+# port, which is held for the block's clock latency
+ifneq ($(filter bcr_eq_ingress,$(UNIT))$(filter-out bcr_eq_%,$(UNIT)),)
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))input_hold.tcl
+endif
+
+# The input stream of bcr_ingress and the APB port of bcr_regs are each
+# several hundred bits wide, against a unit of a few thousand cells in
+# bcr_regs.
+ifneq ($(filter $(UNIT),bcr_ingress bcr_regs),)
+export HOLD_BUFFER_PERCENT = 300
 endif
 
 # The look-ahead register of bcr_eq_ingress writes the delay-line macros

@@ -10,10 +10,14 @@ if {[info exists ::env(MACRO_HOLD_MARGIN)]} {
     set_clock_uncertainty -hold $::env(MACRO_HOLD_MARGIN) $macro_clock_pins
 }
 
-# The input stream of the block is timed from the clock port, so each of its
-# registers needs about as much hold delay as the insertion delay of the
-# clock tree. That takes more buffers than hold repair adds by default.
-repair_timing -hold -max_buffer_percent 40
+# A block input must stay stable until the block's clock latency after the
+# edge, so every path from one needs about that much hold delay. That takes
+# more buffers than hold repair adds by default (HOLD_BUFFER_PERCENT).
+set buffer_percent 40
+if {[info exists ::env(HOLD_BUFFER_PERCENT)]} {
+    set buffer_percent $::env(HOLD_BUFFER_PERCENT)
+}
+repair_timing -hold -max_buffer_percent $buffer_percent
 
 if {[llength $macro_clock_pins] > 0} {
     unset_clock_uncertainty -hold $macro_clock_pins
