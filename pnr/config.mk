@@ -66,11 +66,12 @@ ifneq ($(filter bcr_eq_ingress,$(UNIT))$(filter-out bcr_eq_%,$(UNIT)),)
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))input_hold.tcl
 endif
 
-# The input stream of bcr_ingress and the APB port of bcr_regs are each
-# several hundred bits wide, against a unit of a few thousand cells in
-# bcr_regs.
+# The input stream of bcr_ingress is over 2,000 bits wide, and bcr_regs has
+# a few thousand cells behind its APB port, so both need more hold buffers
+# than their own size.
 ifneq ($(filter $(UNIT),bcr_ingress bcr_regs),)
-export HOLD_BUFFER_PERCENT = 300
+export HOLD_BUFFER_PERCENT = 100
+export HOLD_REPAIR_PASSES = 4
 endif
 
 # The look-ahead register of bcr_eq_ingress writes the delay-line macros
