@@ -60,18 +60,18 @@ ifeq ($(UNIT),bcr_eq_fir)
 export HOLD_SLACK_MARGIN = 10
 endif
 
-# hold repair of the block's input stream, and in Bursa-CR of every block
-# port, which is held for the block's clock latency
-ifneq ($(filter bcr_eq_ingress,$(UNIT))$(filter-out bcr_eq_%,$(UNIT)),)
-export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))input_hold.tcl
+# In Bursa-CR every block input is held for the block's clock latency, by a
+# chain of buffers at its pin
+ifeq ($(filter bcr_eq_%,$(UNIT)),)
+export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))port_chains.tcl
+export BLOCK_INPUTS = i_rst_n i_s_* i_m_tready i_p*
+export PORT_CHAIN_CELL = BUFx2_ASAP7_75t_R
+export PORT_CHAIN_MARGIN = 20
 endif
 
-# The input stream of bcr_ingress is over 2,000 bits wide, and bcr_regs has
-# a few thousand cells behind its APB port, so both need more hold buffers
-# than their own size.
-ifneq ($(filter $(UNIT),bcr_ingress bcr_regs),)
-export HOLD_BUFFER_PERCENT = 100
-export HOLD_REPAIR_PASSES = 4
+# hold repair of the block's input stream
+ifneq ($(filter $(UNIT),bcr_ingress bcr_eq_ingress),)
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))input_hold.tcl
 endif
 
 # The look-ahead register of bcr_eq_ingress writes the delay-line macros
