@@ -4,10 +4,11 @@
 # register behind a port. Each input in BLOCK_INPUTS gets one chain of
 # buffers next to its pin instead, before the clock tree, with the clock
 # still ideal. Hold repair after the clock tree then only covers the skew.
-set chain_cell [lindex $::env(PORT_CHAIN_CELL) 0]
+# sourced inside a procedure of the flow, so shared settings are global
+set ::chain_cell [lindex $::env(PORT_CHAIN_CELL) 0]
 set chain_margin $::env(PORT_CHAIN_MARGIN)
-set block [ord::get_db_block]
-set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+set ::chain_block [ord::get_db_block]
+set ::chain_dbu [[ord::get_db_tech] getDbUnitsPerMicron]
 
 proc port_slack {port} {
     set slack [get_property $port slack_min]
@@ -59,9 +60,9 @@ proc pin_centre {bterm} {
 
 # a chain of count buffers, laid from the pin towards the loads
 proc add_chain {port count} {
-    global block dbu chain_cell
+    set dbu $::chain_dbu
     set name [get_full_name $port]
-    set bterm [$block findBTerm $name]
+    set bterm [$::chain_block findBTerm $name]
     lassign [pin_centre $bterm] pin_x pin_y
     set centre [load_centre $bterm]
     if {$centre eq ""} {
@@ -74,7 +75,7 @@ proc add_chain {port count} {
         set x [expr {($pin_x + $share * ($load_x - $pin_x)) / double($dbu)}]
         set y [expr {($pin_y + $share * ($load_y - $pin_y)) / double($dbu)}]
         set net [get_full_name [get_nets -of_objects $port]]
-        insert_buffer -buffer_cell $chain_cell -net $net -location [list $x $y] \
+        insert_buffer -buffer_cell $::chain_cell -net $net -location [list $x $y] \
             -buffer_name port_chain -net_name port_chain
     }
 }
