@@ -4,6 +4,8 @@
 # register behind a port. Each input in BLOCK_INPUTS gets one chain of
 # buffers next to its pin instead, before the clock tree, with the clock
 # still ideal. Hold repair after the clock tree then only covers the skew.
+# Setup repair would take the chains out again where a path from the port
+# misses, so they are kept from it.
 # sourced inside a procedure of the flow, so shared settings are global
 set ::chain_cell [lindex $::env(PORT_CHAIN_CELL) 0]
 set chain_margin $::env(PORT_CHAIN_MARGIN)
@@ -75,8 +77,9 @@ proc add_chain {port count} {
         set x [expr {($pin_x + $share * ($load_x - $pin_x)) / double($dbu)}]
         set y [expr {($pin_y + $share * ($load_y - $pin_y)) / double($dbu)}]
         set net [get_full_name [get_nets -of_objects $port]]
-        insert_buffer -buffer_cell $::chain_cell -net $net -location [list $x $y] \
-            -buffer_name port_chain -net_name port_chain
+        set buffer [insert_buffer -buffer_cell $::chain_cell -net $net -location [list $x $y] \
+            -buffer_name port_chain -net_name port_chain]
+        set_dont_touch $buffer
     }
 }
 
