@@ -33,6 +33,9 @@ export GDS_ALLOW_EMPTY = fake.*
 # their pins, so those units get more room to route around them.
 ifneq ($(filter $(UNIT),bcr_pow4 bcr_cpe),)
 export CORE_UTILIZATION ?= 25
+# bcr_regs takes several times its own cells in hold buffers (see below).
+else ifeq ($(UNIT),bcr_regs)
+export CORE_UTILIZATION ?= 10
 # The rest of bcr_eq_fir and of bcr_eq_gj has a port for every net to its
 # filter lanes or elimination rows, so its die is sized for the pins.
 else ifeq ($(UNIT),bcr_eq_fir)
@@ -61,8 +64,14 @@ export HOLD_SLACK_MARGIN = 10
 endif
 
 # In Bursa-CR every block input is held for the block's clock latency, by a
-# chain of buffers at its pin
-ifeq ($(filter bcr_eq_%,$(UNIT)),)
+# chain of buffers at its pin. bcr_regs passes its APB inputs on to its
+# outputs in the same cycle, and a chain would delay those paths too, so its
+# registers are padded one by one after the clock tree instead.
+ifeq ($(UNIT),bcr_regs)
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))input_hold.tcl
+export HOLD_BUFFER_PERCENT = 100
+export HOLD_REPAIR_PASSES = 5
+else ifeq ($(filter bcr_eq_%,$(UNIT)),)
 export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))port_chains.tcl
 export BLOCK_INPUTS = i_rst_n i_s_* i_m_tready i_p*
 export PORT_CHAIN_CELL = BUFx2_ASAP7_75t_R
