@@ -50,8 +50,10 @@ and runs under ``make test``.
        from new lasers. With one window store three of every four bursts fell
        back with reason busy.
      - serious
-     - Two window slots and a job queue, so one short burst between long
-       ones costs no estimate. The sustained rate is a stated limitation.
+     - Two window slots and a job queue. At N = 512 and M = 16, one more
+       burst in a run of bursts that start 65 or more cycles apart costs none
+       of them its estimate when its window ends 3 or more cycles before the
+       next burst of the run. The sustained rate is a stated limitation.
      - top/busy
    * - DR-05
      - 6 dB signal against noise judged by the ratio of lag 1 alone. Any

@@ -245,7 +245,8 @@ Discarded bursts get none.
 
 The settings N, M and the quality threshold are taken from the registers at
 the burst's first beat at the input port. A register write that completes
-before that cycle is seen by the burst.
+before that cycle is seen by the burst, and one that completes in that cycle or
+later is not.
 
 Framing errors
 ^^^^^^^^^^^^^^
@@ -262,7 +263,7 @@ Framing errors
      - the new burst is discarded up to its ``tlast`` or the next accepted
        start (an idle cycle does not end the discard), and one framing error
        is counted. A burst still open ends at its previous beat and is
-       marked bad.
+       marked bad (``bad_trunc``).
    * - a beat with no open burst
      - discarded, one framing error counted for each such beat
    * - an idle cycle inside a burst
@@ -375,19 +376,25 @@ Admission and busy
 ^^^^^^^^^^^^^^^^^^
 
 The estimator has two window slots and works on one job at a time. A burst is
-admitted when a slot is free at its first beat. A short window ends without a
-job, and its slot is free for a burst whose first beat comes 4 or more cycles
-after the window's last beat. A job starts when the correlator is idle and the
-solver has one of its two contexts free. A job that can start at the burst's
-first beat runs its first pass on the arriving symbols. Otherwise it waits
-until its window is complete and reads every pass from the window store. A pass
-lasts ``max(N/LANES, 6)`` cycles, and a job takes ``ceil(M/2)`` passes.
+admitted when a slot is free at its first beat. Jobs start in burst order, each
+when the correlator is idle and the solver has one of its two contexts free. A
+job that can start at the burst's first beat runs its first pass on the
+arriving symbols. Otherwise it waits until its window is complete and reads
+every pass from the window store. A waiting job starts 3 cycles after its
+window's last beat at the earliest. A pass lasts ``max(N/LANES, 6)`` cycles,
+and a job takes ``ceil(M/2)`` passes.
+
+A short window is not estimated. A job that started at its first beat stops at
+the window's last beat, and a window of one beat, which is short at its first
+beat, starts no job. The slot of a short window is free for a burst whose first
+beat comes 4 or more cycles after the window's last beat.
 
 A pass over a window shorter than N lasts ``max(ceil(W/LANES), 6)`` cycles for
 a window of W symbols. Job times are counted in cycles at the input port. A
 job that starts on arrival starts in the cycle of its burst's first beat. The
-passes of a job follow one another without a gap, and a waiting job can start
-in the cycle after the last pass of the job before it. Cycle k of a pass (k = 0
+passes of a job follow one another without a gap. The correlator is idle from
+the cycle after a job's last pass, or after the window's last beat for a job
+that stops, and the next job can start in that cycle. Cycle k of a pass (k = 0
 for its first cycle) takes beat k of the window.
 
 A job that runs frees its slot once its last pass has taken the window's last
@@ -396,6 +403,21 @@ after the cycle in which the last pass takes that beat, which is the last cycle
 of the pass unless the window has fewer than 6 beats. A job of one pass that
 starts on arrival frees its slot later, for a burst whose first beat comes 4
 or more cycles after the last cycle of its pass.
+
+A job takes a solver context when it starts. A job that runs frees it 6 cycles
+after the last cycle of its last pass, and a job that stops frees it 2 cycles
+after its end is taken. Every admitted burst has an end, and the ends are
+taken in burst order, one a cycle, each once it is ready. The end of a job that
+runs is ready 5 cycles after the last cycle of its last pass, that of a short
+window in the cycle after its last beat, and that of a dropped job by the cycle
+of its drop. A context freed in cycle F can be taken by a job that starts on
+arrival in cycle F or later, and by a waiting job from cycle F + 2 on.
+
+The solver also keeps at most 8 jobs open and starts no job while 8 are open.
+A job that runs is open from its start until its result is in the NCO's queue,
+19 cycles after the last cycle of its last pass, and a job that stops until it
+frees its context. The two contexts keep fewer than 8 jobs open, so this limit
+holds no job back.
 
 The deadline is always counted with the full N. A job that starts s cycles
 after its burst's first beat is estimated only when
@@ -412,8 +434,10 @@ window's last beat.
 
 The sustained rate is one estimated burst per ``ceil(M/2) * max(N/LANES, 6)``
 cycles. Bursts that start at least that far apart are all estimated. At
-N = 512 and M = 16 (64 cycles), one burst of any length between longer bursts
-costs no estimate, because the second slot holds its window.
+N = 512 and M = 16 (64 cycles), in a run of bursts that start 65 or more cycles
+apart, one more burst whose window ends 3 or more cycles before the next burst
+of the run costs none of them its estimate, because the second slot holds its
+window.
 
 Sequence of results
 ^^^^^^^^^^^^^^^^^^^
@@ -532,12 +556,13 @@ access.
 Registers
 ---------
 
-The APB4 port has 12 address bits and 32-bit registers. Accesses complete with
-no wait state, except source table accesses, which wait with ``o_pready`` low
-while the table is in use by the hardware. A write with ``i_pstrb`` other than
-``4'hf``, to a read-only register, to an unmapped address or of an illegal value
-returns ``o_pslverr`` and changes nothing. A read of an unmapped address
-returns zero with ``o_pslverr``.
+The APB4 port has 12 address bits and 32-bit registers. Bits 1:0 of the
+address are ignored. Accesses complete with no wait state, except source table
+accesses, which take one wait state, and more while the table is in use by the
+hardware. A write with ``i_pstrb`` other than ``4'hf``, to a read-only
+register, to an unmapped address or of an illegal value returns ``o_pslverr``
+and changes nothing. A read of an unmapped address returns zero with
+``o_pslverr``.
 
 .. list-table::
    :header-rows: 1
@@ -765,7 +790,7 @@ set by an event in the same cycle as a write of one to clear it stays set.
      - polarizations without the sync word (up to two per burst)
    * - 0x05C
      - SLIPS
-     - suspected slips
+     - the records' slip counts, summed (at most 255 a burst)
    * - 0x060
      - OVERRUN
      - bursts that lost beats at the output buffer, lost bursts included
