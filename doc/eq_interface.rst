@@ -281,7 +281,8 @@ with reason busy.
 A job's length is ``ACQ(T, M)`` cycles, the function ``acq_cycles`` of
 ``bcr_eq_pkg``. With R_SWEEPS = ceil((10 + 16 (K-1)) / 16), P_SWEEPS = K,
 PA = ceil(M/2), the step's time ``FOE = TB + max(TB, 6) (PA - 1) + FOE_LAT``
-and the constants of the package,
+and the constants of the package, R_LAT = 6, FOE_LAT = 20,
+GJ_LAT = 14 + 12 K (98 at K = 7), P_LAT = 6 and W_LAT = 36,
 
 ``ACQ = max(TB R_SWEEPS + R_LAT + GJ_LAT, max(TB R_SWEEPS, FOE) + TB P_SWEEPS + P_LAT) + W_LAT``.
 
