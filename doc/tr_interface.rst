@@ -52,11 +52,11 @@ Ports
      - output stream, equal in width and meaning to Bursa-EQ's input ports
    * - ``o_srec_valid``, ``o_srec``
      - out
-     - 1, TR_SREC_W
+     - 1, TR_SREC_W (128)
      - start record, with the first output beat of each burst
    * - ``o_erec_valid``, ``o_erec``
      - out
-     - 1, TR_EREC_W
+     - 1, TR_EREC_W (40)
      - end record, with the last output beat of each burst
    * - ``i_psel``, ``i_penable``, ``i_pwrite``, ``i_paddr`` (12),
        ``i_pwdata`` (32), ``i_pstrb`` (4), ``i_pprot`` (3)
@@ -82,8 +82,9 @@ Time and the input stream
 Sample n of polarization p is ``r_p(n) = I + jQ``, two 10-bit signed
 numbers. Input beat b holds samples ``n = SPB b`` to ``SPB b + SPB - 1`` of
 both polarizations, sample ``SPB b + s`` of X in ``x[s]`` and of Y in
-``y[s]`` of ``tr_beat_t`` (each entry ``{q, i}``, ``i`` lowest). Sample 2t is
-at symbol time t, so beat b starts at symbol time ``LANES b``.
+``y[s]`` of ``tr_beat_t`` (each entry ``{q, i}``, ``i`` lowest). X occupies
+bits 20 SPB - 1 : 0, sample s at bits 20 s + 19 : 20 s, and Y the bits above.
+Sample 2t is at symbol time t, so beat b starts at symbol time ``LANES b``.
 
 The block counts time in symbols. The beat at the input port in the first
 cycle after reset is beat 0, and every later cycle holds the next beat. A
@@ -331,42 +332,68 @@ Records
 ``o_srec_valid`` is high with each burst's first output beat and
 ``o_erec_valid`` with its last (both in one cycle for a one-beat burst). Each
 record is zero when its valid is low. The fields are those of ``tr_srec_t``
-and ``tr_erec_t``, ``seq`` lowest, zero-padded to a whole byte.
+and ``tr_erec_t``, ``seq`` lowest, zero-padded to a whole byte (TR_SREC_W is
+128 and TR_EREC_W is 40).
 
 .. list-table::
    :header-rows: 1
 
    * - record
+     - bits (production)
      - field
      - meaning
    * - start
-     - ``seq``, ``src``
-     - sequence number of the grant, source ID
+     - 7:0
+     - ``seq``
+     - sequence number of the grant (TR_SEQ_W bits)
    * - start
+     - 15:8
+     - ``src``
+     - source ID
+   * - start
+     - 16
      - ``found``
      - the burst was found
    * - start
+     - 34:17
      - ``offset``
      - ``((m0 - T0) << 8) + (Phi_B >>> 8)`` saturated to TR_OFF_W (18) bits:
        found start minus granted time, in 1/256 symbol
    * - start
+     - 50:35
      - ``phase``
      - ``Phi_B``, 16 bits, in 2^-16 symbol
    * - start
-     - ``metric``, ``energy``
-     - ``P(n*)`` and ``E(n*)`` (zero when not found)
+     - 92:51
+     - ``metric``
+     - ``P(n*)`` (TR_MET_W bits, zero when not found)
    * - start
+     - 111:93
+     - ``energy``
+     - ``E(n*)`` (TR_E_W bits, zero when not found)
+   * - start
+     - 127:112
      - ``gain``
      - G
    * - end
-     - ``seq``, ``src``
+     - 7:0
+     - ``seq``
      - as in the start record
    * - end
-     - ``drift``
-     - drift of beat ``B + J - 1``, TR_PHI_W bits, in 2^-16 symbol
+     - 15:8
+     - ``src``
+     - as in the start record
    * - end
+     - 33:16
+     - ``drift``
+     - drift of beat ``B + J - 1``, TR_PHI_W (18) bits, in 2^-16 symbol
+   * - end
+     - 34
      - ``limit``
      - the drift limit was reached in the burst
+
+Builds with another TR_D have other TR_MET_W and TR_E_W, which move the fields
+above ``metric``.
 
 Port timing
 -----------
@@ -489,10 +516,11 @@ Reset clears all control state: the grant queue, the previous grant's
 reference, the sequence number, the counters, STATUS, IRQ_EN and the
 configuration, which return to their reset values. The pattern buffer and the
 active pattern are cleared to zero. No grant and no APB access is accepted
-while ``i_rst_n`` is low. The registered outputs hold their earlier values
-in the first cycle of a reset and are idle from the cycle after it, except
-``o_g_tready``, which is low in every cycle of a reset. Every input beat is written to the delay line, and
-no output beat reads a beat from before the last reset.
+while ``i_rst_n`` is low. In the first cycle of a reset the registered outputs
+show what the edge before it loaded, and from the cycle after it they are idle,
+except ``o_g_tready``, which is low in every cycle of a reset. Every input beat
+is written to the delay line, and no output beat reads a beat from before the
+last reset.
 
 Targets
 -------
