@@ -119,6 +119,16 @@ and noise.
    * - reset_mid
      - reset in mid-burst, and an APB access and a burst in the first cycle
        after reset
+   * - reset_pulse
+     - a reset of one cycle in the cycle in which the first beat of a
+       six-beat burst trained at T = 64 and M = 1 leaves, and a five-beat
+       burst in the first cycle after it
+   * - reset_sweep
+     - resets of one cycle at every offset from 10 cycles before the first
+       output beat of such a burst to 10 cycles after its last, each with a
+       burst and a TRAIN read in the first cycle after it. The burst after the
+       reset is short or trained at the reset values, and the reset finds the
+       filter's set cleared by an earlier reset or left by the burst before.
    * - one_beat_train
      - one-beat bursts three cycles apart behind a solved burst (EQ-DR-03)
    * - apb_regs, counters_irq

@@ -521,6 +521,68 @@ def case_reset_mid(s):
     s.final_reads(out + 2 + p.eq_delay_limit + QUIET)
 
 
+# one-cycle resets: T = 64 and M = 1, a six-beat burst solved on its first beat and a burst
+# in the first cycle after the reset
+
+PULSE_T, PULSE_M = 64, 1
+
+
+def case_reset_pulse(s):
+    p = s.p
+    cycle = s.set_train(s.prologue(), PULSE_T, PULSE_M)
+    first = cycle + 2
+    s.burst(first, s.trained(6 * p.lanes - s.t), 210)
+    high = s.reset(first + p.eq_latency, 1)
+    s.t, s.m = p.t_reset, p.eq_m_reset
+    s.burst(high, s.trained(5 * p.lanes - PULSE_T, t=PULSE_T), 210)
+    cycle = s.final_reads()
+    s.read(cycle, ADDR_TRAIN)
+
+
+def pulse_episode(s, cycle, offset, second_beats, fresh):
+    """TRAIN at 64 and 1, a stray beat, a six-beat burst and a reset of one cycle at offset from
+    the cycle its first beat leaves; returns the cycle after the episode"""
+    p = s.p
+
+    # the filter's active set is cleared by reset, so a fresh episode's burst finds it cleared
+    # and the other kind finds the set of the burst before it
+    if fresh:
+        cycle = s.reset(cycle, 2) + 1
+        s.free_apb = cycle
+    cycle = s.set_train(cycle, PULSE_T, PULSE_M)
+    cycle = s.write(cycle, ADDR_IRQ_EN, 0x7F)
+
+    # the stray beat sets FRAMING, so o_irq is high when the reset comes
+    s.stim.beat(cycle, s.random_samples(p.lanes), src=211)
+    first = cycle + 4
+    s.burst(first, s.trained(6 * p.lanes - s.t), 212)
+    high = s.reset(first + p.eq_latency + offset, 1)
+    s.t, s.m = p.t_reset, p.eq_m_reset
+
+    # the burst and an access in the first cycle after the reset
+    s.free_apb = high
+    s.read(high, ADDR_TRAIN, exact=True)
+    if second_beats * p.lanes >= p.t_reset + p.half:
+        x = s.trained(second_beats * p.lanes - p.t_reset)
+    else:
+        x = s.trained(second_beats * p.lanes - PULSE_T, t=PULSE_T)
+    s.burst(high, x, 212)
+    cycle = high + p.eq_delay_limit + QUIET
+    cycle = s.read(cycle, ADDR_IRQ_EN)
+    cycle = s.final_reads(cycle)
+    return max(cycle, high + p.eq_latency + second_beats) + 4
+
+
+def case_reset_sweep(s):
+    p = s.p
+    cycle = s.prologue()
+    beats = 6
+    trained_beats = -(-(p.t_reset + p.half) // p.lanes)
+    for fresh, second_beats in ((True, 5), (False, 5), (True, trained_beats)):
+        for offset in range(-10, beats + 10):
+            cycle = pulse_episode(s, cycle, offset, second_beats, fresh)
+
+
 def case_one_beat_train(s):
     p = s.p
     cycle = s.prologue()

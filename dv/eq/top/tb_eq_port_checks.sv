@@ -79,7 +79,16 @@ module tb_eq_port_checks
   default clocking cb @(posedge i_clk);
   endclocking
 
-  default disable iff (!i_rst_n);
+  // Checks are disabled by the reset level of the cycle that ends, taken at the falling edge.
+  // i_rst_n itself rises in the time step of the edge that ends a one-cycle reset, before the
+  // check is evaluated, so a burst cut by that reset would be taken for a gap.
+  logic reset_cycle = 1;
+
+  always @(negedge i_clk) begin
+    reset_cycle <= !i_rst_n;
+  end
+
+  default disable iff (reset_cycle);
 
   // reset
   a_reset_tvalid :
