@@ -230,6 +230,17 @@ timing open, because its ingress stand-in admits and taps on its own timing.
        its window, so only the first and the fourth run there. The long job
        ahead of each waiting job has its slot taken again in its own release
        cycle.
+   * - ``reset_sweep``
+     - prod
+     - Every burst starts in the first cycle after a reset, with the settings
+       at their reset values and an APB read in the same cycle, and is cut by
+       a reset of one cycle. The reset steps by one cycle from DELAY_BEATS - 16
+       cycles after the burst's first beat to 16 cycles after the last of its
+       11 beats would leave with the first beat at its latency bound, so it
+       falls on the cycles in which the estimate and the sync decision are
+       taken and every output beat leaves.
+       The beats that leave before each reset are compared as a prefix of the
+       burst, and one last burst leaves whole.
    * - ``soak``
      - prod, l16
      - Phases of bursts at the highest rate with every legal N, M from 1 to

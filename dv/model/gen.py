@@ -11,9 +11,113 @@ sys.path.insert(0, HERE)
 
 from params import Params  # noqa: E402
 from refmodel import MARGIN, Model  # noqa: E402
+from scenario import Scenario, legal_m, legal_n, new_channel, noise_burst, outcome_note, \
+    plan_scenario, random_word, signal_burst  # noqa: E402
 
 CASES = os.path.join(os.path.dirname(HERE), "tests", "cases")
 HEX = np.frombuffer(b"0123456789abcdef", dtype=np.uint8)
+
+
+def reset_sweep(p, seed):
+    sc = Scenario(p, seed, "reset_sweep")
+    channel = new_channel(seed, "reset_sweep")
+    count = p.n_reset + 3 * p.lanes
+    beats = -(-count // p.lanes)
+    first_out = p.delay_beats + p.sync_span // p.lanes + 48
+    sc.reset(4)
+
+    # Every burst starts in the first cycle after a reset, with the settings at their reset
+    # values, and is cut by a reset of one cycle at the next offset from its first beat.
+    for index, offset in enumerate(range(p.delay_beats - 16, first_out + beats + 16)):
+        sc.read(sc.now, "EST_CFG")
+        sc.write(sc.now + 2, "IRQ_EN", 0xFF)
+        sym, _ = signal_burst(channel, count, 12.0, sync_word=0)
+        start = sc.burst(sym, src=1 + index % 8)
+        sc.until(start + offset)
+        sc.reset(1)
+
+    # a burst that leaves whole
+    sc.read(sc.now, "EST_CFG")
+    sym, _ = signal_burst(channel, count, 12.0, sync_word=0)
+    start = sc.burst(sym, src=9)
+    sc.until(start + p.job_cycles(p.n_reset, p.m_reset) + 16)
+    sc.end_checks()
+    sc.read(None, "TBL_VALID0")
+    return sc
+
+
+def contest(p, seed):
+    channel = new_channel(seed, "contest")
+    rng = channel.rng
+    lanes = p.lanes
+    word = random_word(rng)
+    m_long = legal_m(p, [16])[-1] if legal_m(p, [16]) else p.m_max
+    configs = [(n, m_long) for n in legal_n(p, [512, 1024])]
+    configs += [(p.n_min, m) for m in legal_m(p, [1, 2, 4])]
+    plan = []
+    beats = 0
+
+    # Bursts of 1 to 4 beats go between windows of N symbols, first beats 3 to 70 cycles
+    # apart, so that the slots, the contexts and the order of ends are contested.
+    for n, m in configs * 2:
+        quiet = p.delay_beats + 2 * p.job_cycles(p.n_max, p.m_max)
+        plan.append({"writes": [("EST_CFG", n | (m << 16))], "pre": quiet})
+        for _ in range(24):
+            if rng.random() < 0.5:
+                count = int(rng.integers(1, 4 * lanes + 1))
+            else:
+                count = n + int(rng.integers(0, 3)) * lanes
+            spacing = int(rng.choice([int(rng.integers(3, 12)), int(rng.integers(3, 71))]))
+            sym = signal_burst(channel, count, 15.0, sync_word=word)[0]
+            plan.append({"sym": sym, "src": int(rng.integers(0, 16)), "gap": max(0, spacing - beats)})
+            beats = -(-count // lanes)
+
+    def setup(sc):
+        sc.reset(4)
+        sc.write_sync_word(sc.now + 2, word)
+        sc.idle(40)
+
+    def finish(sc):
+        sc.idle(p.delay_beats + 2 * p.job_cycles(p.n_max, p.m_max) + 4 * lanes)
+        sc.end_checks()
+
+    sc, model = plan_scenario(p, seed, "contest", plan, setup, finish)
+    sc.notes.append(outcome_note(model))
+    return sc, model
+
+
+def apb_unaligned(p, seed):
+    sc = Scenario(p, seed, "apb_unaligned")
+    channel = new_channel(seed, "apb_unaligned")
+    step = int(sc.rng.integers(1 << 20, 1 << 24))
+    sc.reset(4)
+    cycle = 6
+
+    # reads and writes with address bits 1:0 set, each read back at the word address
+    accesses = [("R", 0x001), ("R", 0x003), ("R", 0x002),
+                ("W", 0x403, step), ("R", 0x400), ("R", 0x401), ("R", 0x080),
+                ("W", 0x009, p.n_min | (4 << 16)), ("R", 0x008),
+                ("W", 0x01E, 0xA5), ("R", 0x01C), ("R", 0x01F), ("W", 0x01C, 0),
+                ("W", 0x5FE, 0x1234), ("R", 0x5FC), ("R", 0x08F),
+                ("W", 0x031, 1), ("R", 0x03E)]
+    for access in accesses:
+        if access[0] == "W":
+            sc.write(cycle, access[1], access[2])
+        else:
+            sc.read(cycle, access[1])
+        cycle += 3
+    sc.write(cycle, 0x00F, 0x1000, strb=0x3)
+    sc.read(cycle + 3, 0x00C)
+
+    # a noise burst from source 0 falls back to the step written at 0x403
+    sc.until(cycle + 40)
+    start = sc.burst(noise_burst(channel, p.n_min), src=0)
+    sc.until(start + p.delay_beats + p.job_cycles(p.n_max, p.m_max) + 64)
+    sc.end_checks()
+    return sc
+
+
+LOCAL_CASES = {"reset_sweep": reset_sweep, "contest": contest, "apb_unaligned": apb_unaligned}
 
 
 def load_case(name):
@@ -102,8 +206,8 @@ def write_apb(sc, path):
 
 
 def generate(case, seed, params, out):
-    module = load_case(case)
-    built = module.build(params, seed)
+    build = LOCAL_CASES[case] if case in LOCAL_CASES else load_case(case).build
+    built = build(params, seed)
     sc, model = built if isinstance(built, tuple) else (built, Model(params, built).run())
     if not sc.rst_n or sc.rst_n[0]:
         raise SystemExit(f"case {case} must start in reset")
