@@ -26,7 +26,10 @@ cycles. The input comes from the channel model at two samples per symbol.
      - production
      - mid_window, window_edges, alignment, closest, long_burst, levels,
        dgd15, disp340, settings_write, reset_mid, not_sent, refusals, apb,
-       random_1
+       random_1 and reset_sweep (resets of one cycle at every cycle from 8
+       before a burst's first output beat to 8 after the last beat of the
+       burst behind it, each followed by a grant offered in the first cycle
+       after the reset)
    * - ``tr/top_l16``
      - 16 lanes, TR_W_MAX 32, D 32
      - the same cases with grant_queue, short_burst, clipped, drift_limit,

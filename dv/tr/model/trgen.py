@@ -287,6 +287,41 @@ def case_reset_mid(sc):
     return sc.end_cycle(t2, half, length)
 
 
+def case_reset_sweep(sc):
+    """one-cycle resets from before a burst's first output beat to after the last of the burst
+    behind it, each followed by a grant offered in the first cycle after the reset and the
+    pattern programmed again"""
+    p = sc.p
+    half = min(p.w_max, 16)
+    length = 2 * p.lanes
+    t0 = first_t0(p, half)
+    t1 = sc.next_t0(t0, half, length, half)
+    fb, _ = sc.span(t0, half, length)
+    _, lb = sc.span(t1, half, length)
+    end = None
+    for offset in range(fb - 7, lb + 9):
+        sc.write(tm.ADDR_IRQ_EN, 0x7F)
+        sc.program()
+        sc.burst(t0, half, length, arrival=float(sc.rng.uniform(-4, 4)), snr_db=20)
+        sc.burst(t1, half, length, snr_db=20)
+        low = sc.epoch + offset + p.latency
+        sc.stim.rst_n[low] = 0
+        sc.epoch = low + 1
+
+        # the pattern reads as zero until it is programmed again
+        sc.apb_cycle = sc.epoch
+        sc.read(tm.ADDR_THR)
+        sc.read(tm.ADDR_IRQ_EN)
+        early = 4 * p.lanes + half + 2
+        sc.burst(early, half, length, snr_db=20, cycle=sc.epoch)
+        end = sc.end_cycle(early, half, length)
+    sc.apb_cycle = end + 12
+    for k in range(len(tm.COUNTERS)):
+        sc.read(tm.ADDR_COUNTERS + 4 * k)
+    sc.read(tm.ADDR_STATUS)
+    return sc.apb_cycle + 12
+
+
 def case_not_sent(sc):
     """noise alone and zeros in granted windows"""
     p = sc.p
@@ -546,6 +581,7 @@ CASES = {
     "disp340": case_disp340,
     "settings_write": case_settings_write,
     "reset_mid": case_reset_mid,
+    "reset_sweep": case_reset_sweep,
     "not_sent": case_not_sent,
     "refusals": case_refusals,
     "grant_queue": case_grant_queue,
