@@ -64,18 +64,26 @@ export HOLD_SLACK_MARGIN = 10
 endif
 
 # In Bursa-CR every block input is held for the block's clock latency, by a
-# chain of buffers at its pin. bcr_regs passes its APB inputs on to its
-# outputs in the same cycle, and a chain would delay those paths too, so its
-# registers are padded one by one after the clock tree instead.
-ifeq ($(UNIT),bcr_regs)
-export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))input_hold.tcl
-export HOLD_BUFFER_PERCENT = 100
-export HOLD_REPAIR_PASSES = 5
-else ifeq ($(filter bcr_eq_%,$(UNIT)),)
+# chain of buffers at its pin. A chain would also delay a path from the port
+# to an output in the same cycle, as from the APB inputs of bcr_regs and from
+# i_rst_n to o_m_tvalid in bcr_egress. The registers behind those ports are
+# padded one by one after the clock tree instead.
+ifeq ($(filter bcr_eq_%,$(UNIT)),)
 export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))port_chains.tcl
 export BLOCK_INPUTS = i_rst_n i_s_* i_m_tready i_p*
 export PORT_CHAIN_CELL = BUFx2_ASAP7_75t_R
 export PORT_CHAIN_MARGIN = 20
+endif
+ifeq ($(UNIT),bcr_regs)
+export BLOCK_INPUTS =
+endif
+ifeq ($(UNIT),bcr_egress)
+export BLOCK_INPUTS = i_m_tready
+endif
+ifneq ($(filter $(UNIT),bcr_regs bcr_egress),)
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))input_hold.tcl
+export HOLD_BUFFER_PERCENT = 100
+export HOLD_REPAIR_PASSES = 5
 endif
 
 # hold repair of the block's input stream
