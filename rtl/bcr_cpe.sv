@@ -386,9 +386,11 @@ module bcr_cpe
     @(posedge i_clk) disable iff (!i_rst_n) o_valid == chk_valid_r[LAT-1];
   endproperty
 
+  // disable iff reads the reset after the edge that ends a one-cycle reset, so the
+  // sampled i_rst_n keeps a beat of the reset cycle out of the antecedent
   property p_next_beat_follows;
     @(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && !i_side.side.last |=> i_valid && !i_side.side.first;
+      i_rst_n && i_valid && !i_side.side.last |=> i_valid && !i_side.side.first;
   endproperty
 
   property p_l_range;

@@ -415,9 +415,11 @@ module bcr_pow4
     @(posedge i_clk) disable iff (!i_rst_n) i_tap_valid |-> (int'(tap_beat) < WIN_BEATS_MAX);
   endproperty
 
+  // disable iff reads the reset after the edge that ends a one-cycle reset, so the
+  // sampled i_rst_n keeps a beat of the reset cycle out of the antecedent
   property p_beat_follows;
     @(posedge i_clk) disable iff (!i_rst_n)
-        (i_tap_valid && !i_tap_side.last) |=> (i_tap_valid && !i_tap_side.first);
+        (i_rst_n && i_tap_valid && !i_tap_side.last) |=> (i_tap_valid && !i_tap_side.first);
   endproperty
 
   property p_first_after_last;

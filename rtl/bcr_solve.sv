@@ -620,8 +620,11 @@ module bcr_solve
         && (done_head.quality >= desc_head.cfg.thr) && (head_res.res.step == done_head.est);
   endproperty
 
+  // A one-cycle reset drops the request while the acknowledge of the cycle before is still
+  // out, and disable iff reads the reset after the edge has released it, so the check takes
+  // the sampled i_rst_n as well.
   property p_table_ack;
-    @(posedge i_clk) disable iff (!i_rst_n) o_tbl_ack |-> i_tbl_req;
+    @(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_tbl_ack |-> i_tbl_req;
   endproperty
 
   property p_result_not_full;

@@ -718,9 +718,11 @@ module bcr_xcorr
     @(posedge i_clk) disable iff (!i_rst_n) z_first |-> (busy_r[z_slot] && !open_r[z_slot]);
   endproperty
 
+  // disable iff reads the reset after the edge that ends a one-cycle reset, so the
+  // sampled i_rst_n keeps a beat of the reset cycle out of the antecedent
   property p_beats_follow;
     @(posedge i_clk) disable iff (!i_rst_n)
-        (i_z_valid && !i_z_side.last) |=> (i_z_valid && !i_z_side.first && $stable(
+        (i_rst_n && i_z_valid && !i_z_side.last) |=> (i_z_valid && !i_z_side.first && $stable(
         z_slot
     ));
   endproperty
