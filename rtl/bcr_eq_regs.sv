@@ -432,8 +432,11 @@ module bcr_eq_regs
     o_tbl_req_valid && !i_tbl_ack |=> o_tbl_req_valid && $stable(o_tbl_req);
   endproperty
 
+  // A one-cycle reset drops the request while the acknowledge of the cycle before is still
+  // out, and disable iff reads the reset after the edge has released it, so the check takes
+  // the sampled i_rst_n as well.
   property p_ack_needs_req;
-    @(posedge i_clk) disable iff (!i_rst_n) i_tbl_ack |-> o_tbl_req_valid;
+    @(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_tbl_ack |-> o_tbl_req_valid;
   endproperty
 
   property p_tbl_op_legal;

@@ -417,8 +417,11 @@ module bcr_eq_table
     @(posedge i_clk) disable iff (!i_rst_n) ram_en && !ram_we |-> valid_r[ram_addr];
   endproperty
 
+  // A one-cycle reset drops the request while the acknowledge of the cycle before is still
+  // out, and disable iff reads the reset after the edge has released it, so the check takes
+  // the sampled i_rst_n as well.
   property p_ack_held;
-    @(posedge i_clk) disable iff (!i_rst_n) o_tbl_ack |-> i_tbl_req_valid;
+    @(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_tbl_ack |-> i_tbl_req_valid;
   endproperty
 
   property p_set_spacing;
