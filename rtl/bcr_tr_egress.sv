@@ -109,8 +109,11 @@ module bcr_tr_egress
     @(posedge i_clk) disable iff (!i_rst_n) i_valid && i_side.first |-> !in_burst_r;
   endproperty
 
+  // In a one-cycle reset the input is already low while in_burst_r still holds, and
+  // disable iff reads the reset after the edge has released it, so the check takes the
+  // sampled i_rst_n as well.
   property p_beats_in_row;
-    @(posedge i_clk) disable iff (!i_rst_n) in_burst_r |-> i_valid;
+    @(posedge i_clk) disable iff (!i_rst_n) i_rst_n && in_burst_r |-> i_valid;
   endproperty
 
   property p_lanes_range;
