@@ -93,7 +93,8 @@ def apb_unaligned(p, seed):
     sc.reset(4)
     cycle = 6
 
-    # reads and writes with address bits 1:0 set, each read back at the word address
+    # Reads and writes with address bits 1:0 set, each read back at the word address. IRQ_EN
+    # is cleared again at its word address, the only one at which the testbench follows it.
     accesses = [("R", 0x001), ("R", 0x003), ("R", 0x002),
                 ("W", 0x403, step), ("R", 0x400), ("R", 0x401), ("R", 0x080),
                 ("W", 0x009, p.n_min | (4 << 16)), ("R", 0x008),

@@ -281,7 +281,8 @@ class Registers:
 
     def write(self, addr, data, strb=0xF):
         p = self.p
-        if strb != 0xF or addr & 3:
+        addr = word_address(addr)
+        if strb != 0xF:
             return 1
         if addr == 0x004:
             if data & ~0x3:
@@ -338,8 +339,7 @@ class Registers:
         return 1
 
     def read(self, addr):
-        if addr & 3:
-            return 0, 1
+        addr = word_address(addr)
         if addr == 0x000:
             return self.p.id_value, 0
         if addr == 0x004:
@@ -369,7 +369,13 @@ class Registers:
         return 0, 1
 
 
+def word_address(addr):
+    # address bits 1:0 are ignored
+    return addr & ~3
+
+
 def register_kind(addr):
+    addr = word_address(addr)
     if addr in (0x008, 0x00C):
         return "est_cfg"
     if addr in (0x010, 0x014, 0x02C):
@@ -522,63 +528,106 @@ def burst_symbols(p, sc, burst):
 
 # cycles of the estimator's front and back ends in the deadline rule
 DEADLINE_TAIL = 23
+OPEN_JOBS = 8
 
-NOMINAL_TIMING = {"slot_slack": 0, "arrive_slack": 0, "ready_lag": 1, "tail": DEADLINE_TAIL,
-                  "ctx_tail": 19, "short_free": 4, "job_free": 0}
+# Cycles of the schedule. Offsets of ctx_tail, end_lag and open_tail count from the last cycle
+# of a job's last pass, ready_lag, short_free and drop_seen from its window's last beat.
+NOMINAL_TIMING = {"slot_slack": 0, "arrive_slack": 0, "ready_lag": 3, "tail": DEADLINE_TAIL,
+                  "ctx_tail": 6, "ctx_wait": 2, "stop_ctx": 2, "end_lag": 5, "open_tail": 19,
+                  "short_free": 4, "job_free": 0, "drop_end": 0, "drop_seen": 1, "head_lag": 0}
+
+# The specification gives the end of a dropped job only as ready by the cycle of its drop, and
+# does not say in which cycle after its last beat a waiting window counts as complete, nor
+# whether the job behind a dropped one can go in the cycle of the drop. These are swept over
+# their ranges, and every other timing is exact at the ports.
+OPEN_TIMING = {"drop_end": range(0, MARGIN + 1), "drop_seen": range(1, 4), "head_lag": range(0, 2)}
+PORT_TIMING = tuple(key for key in NOMINAL_TIMING if key not in OPEN_TIMING)
 
 
 def schedule(p, bursts, timing):
     # bursts of one reset segment, in order
-    slot_free = [-10 ** 9, -10 ** 9]
-    corr_free = -10 ** 9
-    ctx_free = [-10 ** 9, -10 ** 9]
-    prev_start = -10 ** 9
+    never = -10 ** 9
+    slot_free = [never, never]
+    corr_free = never
+    ctx_free = [never, never]
+    head_from = never
+    end_taken = never
+    open_jobs = []
     outcome = []
+
+    def open_count(cycle):
+        return sum(1 for first, until in open_jobs if first <= cycle < until)
+
+    def take_end(ready):
+        nonlocal end_taken
+        end_taken = max(ready, end_taken + 1)
+        return end_taken
+
     for burst in bursts:
         t0 = burst.t0
         n, m = burst.cfg["N"], burst.cfg["M"]
+        wl = burst.window_last
+        beats = -(-burst.window // p.lanes)
         # a job runs its passes over the window it has, and checks its deadline with the full N
         deadline = p.job_cycles(n, m)
-        duration = p.job_cycles(-(-burst.window // p.lanes) * p.lanes, m)
-        slots = sorted(range(2), key=lambda s: slot_free[s])
-        slot = slots[0]
-        admitted = slot_free[slot] <= t0 + timing["slot_slack"]
-        if not admitted:
+        duration = p.job_cycles(beats * p.lanes, m)
+        passes = -(-m // 2)
+        pass_len = duration // passes
+        latest = t0 + p.delay_beats - deadline - timing["tail"]
+
+        slot = min(range(2), key=lambda s: slot_free[s])
+        if slot_free[slot] > t0 + timing["slot_slack"]:
             outcome.append(("short" if burst.short else "busy", False))
             continue
         ctx = min(range(2), key=lambda c: ctx_free[c])
         limit = t0 + timing["arrive_slack"]
-        on_arrival = corr_free <= limit and ctx_free[ctx] <= limit and prev_start <= limit
+        # a window of one beat is short at its first beat and starts no job
+        on_arrival = beats > 1 and corr_free <= limit and ctx_free[ctx] <= limit and \
+            head_from <= limit and open_count(limit) < OPEN_JOBS
+
         if burst.short:
-            release = burst.window_last + timing["short_free"]
-            slot_free[slot] = release
+            slot_free[slot] = wl + timing["short_free"]
+            taken = take_end(wl + 1)
             if on_arrival:
-                corr_free = release
-                ctx_free[ctx] = release
-                prev_start = t0
+                # the job stops at the window's last beat
+                corr_free = wl + 1
+                ctx_free[ctx] = taken + timing["stop_ctx"]
+                head_from = t0 + timing["head_lag"]
+                open_jobs.append((t0, ctx_free[ctx]))
             outcome.append(("short", True))
             continue
-        ready = t0 if on_arrival else burst.window_last + timing["ready_lag"]
-        start = t0 if on_arrival else max(ready, corr_free, ctx_free[ctx], prev_start)
-        # a waiting job is dropped in the first cycle in which starting it would miss its deadline
-        latest = t0 + p.delay_beats - deadline - timing["tail"]
+
+        if on_arrival:
+            start = t0
+        else:
+            start = max(wl + timing["ready_lag"], corr_free, ctx_free[ctx] + timing["ctx_wait"],
+                        head_from)
+            while open_count(start) >= OPEN_JOBS:
+                start += 1
+
         if start > latest:
-            # free 2 cycles after the drop, and a cycle later than a short window's at the earliest
-            slot_free[slot] = max(latest + timing["short_free"] - 1,
-                                  burst.window_last + timing["short_free"] + 1)
+            # a waiting job is dropped in the first cycle in which starting it would miss its
+            # deadline, once its window is complete and it is the oldest waiting job
+            drop = t0 if on_arrival else max(latest + 1, wl + timing["drop_seen"], head_from)
+            slot_free[slot] = max(drop + 2, wl + 5)
+            take_end(max(t0, drop - timing["drop_end"]))
+            head_from = drop + timing["head_lag"]
             outcome.append(("busy", True))
             continue
-        prev_start = start
-        corr_free = start + duration
-        ctx_free[ctx] = start + duration + timing["ctx_tail"]
+
+        last = start + duration - 1
+        head_from = start + timing["head_lag"]
+        corr_free = last + 1
+        ctx_free[ctx] = last + timing["ctx_tail"]
+        take_end(last + timing["end_lag"])
+        open_jobs.append((start, last + timing["open_tail"]))
+
         # the slot is free 2 cycles after the last pass takes the window's last beat, or 4
         # cycles after the pass of a one-pass job on arrival
-        passes = -(-m // 2)
-        pass_len = duration // passes
         if on_arrival and passes == 1:
             release = start + pass_len + 3
         else:
-            release = start + (passes - 1) * pass_len + -(-burst.window // p.lanes) + 1
+            release = start + (passes - 1) * pass_len + beats + 1
         slot_free[slot] = release + timing["job_free"]
         outcome.append(("est", True))
     return outcome
@@ -594,9 +643,9 @@ def schedule_variants():
     for delta in (-MARGIN, MARGIN):
         variants.append({key: value + delta for key, value in NOMINAL_TIMING.items()})
     # the deadline and the arrival test move together when the front end is longer
-    variants.append(dict(NOMINAL_TIMING, arrive_slack=-MARGIN, ready_lag=1 + MARGIN,
+    variants.append(dict(NOMINAL_TIMING, arrive_slack=-MARGIN, ready_lag=3 + MARGIN,
                          tail=DEADLINE_TAIL + MARGIN))
-    variants.append(dict(NOMINAL_TIMING, arrive_slack=MARGIN, ready_lag=1 - MARGIN,
+    variants.append(dict(NOMINAL_TIMING, arrive_slack=MARGIN, ready_lag=3 - MARGIN,
                          tail=DEADLINE_TAIL - MARGIN))
     return variants
 
@@ -611,19 +660,20 @@ def swept_variants():
         for key in NOMINAL_TIMING:
             variants.append(dict(NOMINAL_TIMING, **{key: NOMINAL_TIMING[key] + delta}))
         variants.append({key: value + delta for key, value in NOMINAL_TIMING.items()})
-        variants.append(dict(NOMINAL_TIMING, arrive_slack=-delta, ready_lag=1 + delta,
+        variants.append(dict(NOMINAL_TIMING, arrive_slack=-delta, ready_lag=3 + delta,
                              tail=DEADLINE_TAIL + delta))
     return variants
 
 
-def exact_variants(keys):
-    # timings that the specification fixes stay at their nominal values, and only the
-    # others move
-    variants = []
-    for timing in swept_variants():
-        timing = dict(timing, **{key: NOMINAL_TIMING[key] for key in keys})
-        if timing not in variants:
-            variants.append(timing)
+def port_variants():
+    # every combination of the open timings over its range, the rest at their nominal values
+    variants = [dict(NOMINAL_TIMING)]
+    for drop_end in OPEN_TIMING["drop_end"]:
+        for drop_seen in OPEN_TIMING["drop_seen"]:
+            for head_lag in OPEN_TIMING["head_lag"]:
+                timing = dict(NOMINAL_TIMING, drop_end=drop_end, drop_seen=drop_seen, head_lag=head_lag)
+                if timing not in variants:
+                    variants.append(timing)
     return variants
 
 
@@ -697,10 +747,11 @@ class Model:
         self.fragile = []
         for segment in range(segments + 1):
             members = [b for b in bursts if b.segment == segment]
-            exact = set(getattr(sc, "exact_timing", ()))
-            if getattr(sc, "exact_deadline", False):
-                exact.add("tail")
-            variants = exact_variants(sorted(exact)) if exact else None
+            # A scenario at the ports takes every timing that the specification fixes as exact.
+            # One that names no exact timing is the estimator testbench's, whose stand-in for
+            # the ingress keeps every timing open.
+            exact = getattr(sc, "exact_timing", ()) or getattr(sc, "exact_deadline", False)
+            variants = port_variants() if exact else None
             nominal, fragile = robust_schedule(p, members, variants)
             for burst, (result, admitted) in zip(members, nominal):
                 burst.admitted = admitted
@@ -939,7 +990,7 @@ class Model:
         uncertain = register_kind(op.addr) == "table" and (op.addr - 0x400) >> 2 in self.uncertain
         # drops depend on output timing, and the egress may count sync and slip
         # events only for bursts that keep a beat
-        if getattr(self.sc, "mode", "exact") == "overrun" and op.addr in OVERRUN_DEPENDENT:
+        if getattr(self.sc, "mode", "exact") == "overrun" and word_address(op.addr) in OVERRUN_DEPENDENT:
             op.expected = None
             return
         if hits or uncertain:

@@ -1,7 +1,7 @@
 import numpy as np
 
 from channel import Channel, quantize, stream
-from refmodel import ApbOp, FragileSchedule, Model
+from refmodel import PORT_TIMING, ApbOp, FragileSchedule, Model
 
 ADDR = {"ID": 0x000, "CTRL": 0x004, "EST_CFG": 0x008, "QUAL_THR": 0x00C, "CPE_CFG": 0x010,
         "SYNC_CFG": 0x014, "STATUS": 0x018, "IRQ_EN": 0x01C, "SYNC_WORD0": 0x020,
@@ -28,10 +28,8 @@ class Scenario:
         self.mode = "exact"
         self.allow_fragile = False
         self.exact_deadline = False
-        # schedule timings (keys of NOMINAL_TIMING) taken as exact, and settings captured
-        # exactly at the first beat; the specification fixes admission and the release of a
-        # slot, with or without a job
-        self.exact_timing = ("slot_slack", "short_free", "job_free")
+        # schedule timings taken as exact, and settings captured exactly at the first beat
+        self.exact_timing = PORT_TIMING
         self.exact_capture = False
         self.latency = {}
         self.notes = []

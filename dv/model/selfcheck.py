@@ -324,14 +324,57 @@ def check_block(p, checks):
         sc.until(1200)
         model = refmodel.Model(p, sc).run()
         kinds = ["est" if b.estimated else ("short" if b.short else "busy") for b in model.bursts]
-        # 120 waits in the second slot, 140 finds no slot, 190 gets the slot freed at 164
-        # and starts at 228, before its deadline; the queued N=1024 job is ready at 646,
-        # already past its latest start of 640, so it is dropped and frees its slot then,
-        # and the short burst at 660 is admitted
+        # 120 waits in the second slot, 140 finds no slot, 190 gets the slot that is free from
+        # 165 and starts at 228, before its deadline. The queued N=1024 job could start at 648
+        # at the earliest, past its latest start of 639, so it is dropped and its slot is free
+        # for the short burst at 660.
         want = ["est", "est", "busy", "est", "est", "busy", "short"]
         checks.check(kinds == want, f"schedule: {kinds}, {want} by hand")
         checks.check([b.admitted for b in model.bursts] == [True, True, False, True, True, True, True],
                      "schedule: admission")
+
+    # solver contexts at N=1024 and M=16, where a waiting job always misses its deadline
+    if (p.lanes, p.n_max, p.m_max) == (64, 1024, 16):
+        sc = Scenario(p, 4, "selfcheck contexts")
+        sc.reset(4)
+        sc.write(sc.now, "EST_CFG", 1024 | (16 << 16))
+        groups = [
+            # one beat starts no job, so the burst 3 cycles later finds a context
+            ([(0, 16), (128, 1), (131, 16)], ["est", "short", "est"]),
+            # the first job frees its context 6 cycles after its last pass, in cycle 133
+            ([(0, 16), (128, 2), (132, 16)], ["est", "short", "busy"]),
+            ([(0, 16), (128, 2), (133, 16)], ["est", "short", "est"]),
+            # the correlator is idle in the cycle after a stopped job's last beat
+            ([(0, 16), (140, 2), (143, 16)], ["est", "short", "est"]),
+            # the ends of five one-beat windows are taken after the first job's, in cycles 133
+            # to 137, so the stopped jobs free their contexts in cycles 140 and 141
+            ([(0, 16)] + [(20 + 4 * k, 1) for k in range(5)] + [(129, 2), (133, 2), (139, 16)],
+             ["est"] + ["short"] * 7 + ["busy"]),
+            ([(0, 16)] + [(20 + 4 * k, 1) for k in range(5)] + [(129, 2), (133, 2), (140, 16)],
+             ["est"] + ["short"] * 7 + ["est"]),
+        ]
+        want = []
+        for bursts, kinds in groups:
+            sc.idle(400)
+            base = sc.now
+            for offset, beats in bursts:
+                sc.until(base + offset)
+                sc.burst(signal_burst(channel, beats * lanes)[0], src=9)
+            want += kinds
+        sc.idle(400)
+        model = refmodel.Model(p, sc).run()
+        kinds = ["est" if b.estimated else ("short" if b.short else "busy") for b in model.bursts]
+        checks.check(kinds == want, f"contexts: {kinds}, {want} by hand")
+
+    # address bits 1:0 are ignored
+    regs = refmodel.Registers(p)
+    checks.check(regs.read(0x001) == (p.id_value, 0) and regs.read(0x003) == (p.id_value, 0),
+                 "registers: ID at 0x001 and 0x003")
+    checks.check(regs.write(0x403, 0x1234) == 0 and regs.read(0x400) == (0x1234, 0) and regs.valid[0],
+                 "registers: SRC_TABLE0 written at 0x403")
+    checks.check(regs.write(0x00B, 0x1000, strb=0x3) == 1 and regs.read(0x00E) == (p.thr_reset, 0)
+                 and regs.read(0x032) == (0, 1),
+                 "registers: PSLVERR on a partial strobe and an unmapped address")
 
     # fallback applies the source's stored estimate, and masked lanes leave as zero
     sc = Scenario(p, 3, "selfcheck fallback")
