@@ -254,6 +254,25 @@ timing open, because its ingress stand-in admits and taps on its own timing.
        valid bits and STATUS. A reset falls in an open burst with output still
        due. The test runs in overrun mode, and counter reads during traffic
        are checked for their response only.
+   * - ``contest``, ``contest_seed2``
+     - prod
+     - Bursts of 1 to 4 beats between windows of N to N + 2 beats, with
+       first beats 3 to 70 cycles apart, at N = 512 and 1024 with M = 16 and
+       at N_MIN with M of 1, 2 and 4, so that the slots, the solver contexts
+       and the order in which ends are taken are contested. Every timing of
+       the schedule is exact except three that the specification leaves
+       open: the cycle in which a waiting job whose window completes after
+       its deadline is dropped, the cycle from which the next job can start
+       after a drop, and the cycle, at or before the drop, in which the
+       dropped job's end is ready.
+   * - ``apb_unaligned``
+     - prod
+     - Accesses with address bits 1:0 set. ID is read at 0x001, 0x002 and
+       0x003, SRC_TABLE0 is written at 0x403 and read at 0x400 and 0x401, and
+       EST_CFG, IRQ_EN, entry 127 and TBL_VALID are accessed the same way. An
+       unmapped write and read and a write with a partial strobe return
+       ``o_pslverr``. A noise burst from source 0 then falls back to the step
+       written at 0x403.
 
 The probe burst of ``result_pile`` at N = 512 and M = 16 gets the 80-cycle
 latency line in the production build only, where its result is in the queue
