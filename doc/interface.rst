@@ -409,15 +409,38 @@ after the last cycle of its last pass, and a job that stops frees it 2 cycles
 after its end is taken. Every admitted burst has an end, and the ends are
 taken in burst order, one a cycle, each once it is ready. The end of a job that
 runs is ready 5 cycles after the last cycle of its last pass, that of a short
-window in the cycle after its last beat, and that of a dropped job by the cycle
-of its drop. A context freed in cycle F can be taken by a job that starts on
+window in the cycle after its last beat, and that of a dropped job in the cycle
+after its drop. A context freed in cycle F can be taken by a job that starts on
 arrival in cycle F or later, and by a waiting job from cycle F + 2 on.
 
+Results leave the solver in burst order, at most one a cycle, and every burst
+has one, refused and short bursts too. Let L(k) be the cycle of the last beat
+of the window of burst k, counting every burst. Its result is pushed in cycle
+R(k) and is in the NCO's queue from cycle R(k) + 1. The push needs the burst's
+descriptor and source table entry, and for an admitted burst its end and the
+estimate of a job that runs:
+
+* The descriptor is written in cycle L(k) - 2 and can be read from cycle O(k).
+  O(k) is L(k) - 1 when ``R(k-2) <= L(k) - 2`` and ``O(k-1) <= L(k) - 2``, and
+  otherwise ``max(L(k) + 1, R(k-2) + 2, O(k-1) + 1)``.
+* The table entry is read in cycle ``F(k) = max(O(k), F(k-1) + 1)``, or one
+  cycle later when that is cycle R(k-1) and burst k-1 writes its estimate to
+  the table.
+* The end is held from 2 cycles after it is taken, and the estimate from 18
+  cycles after the last cycle of the job's last pass.
+
+R(k) is the first cycle after F(k) and R(k-1) in which the end and estimate
+are held. Terms of bursts before the first one after reset are left out. With
+a backlog, results are pushed at two in every three cycles, and reliable
+estimates at one in every two.
+
 The solver also keeps at most 8 jobs open and starts no job while 8 are open.
-A job that runs is open from its start until its result is in the NCO's queue,
-19 cycles after the last cycle of its last pass, and a job that stops until it
-frees its context. The two contexts keep fewer than 8 jobs open, so this limit
-holds no job back.
+A job is open from its start. A job that runs stays open until its result is in
+the NCO's queue, and a job that stops until it frees its context. A place freed
+in cycle F can be taken by a job that starts on arrival in cycle F or later,
+and by a waiting job from cycle F + 2 on. The limit can hold a job back only
+when a result is pushed later than 18 cycles after the last cycle of its job's
+last pass, which happens when results wait behind those of earlier bursts.
 
 The deadline is always counted with the full N. A job that starts s cycles
 after its burst's first beat is estimated only when
@@ -426,11 +449,13 @@ are those of the estimator's front and back ends. A job that meets this rule
 has its result in the NCO's queue at most DELAY_BEATS - 1 cycles after the
 burst's first beat, one cycle before that beat leaves the delay line. A job
 that can start at the burst's first beat is checked then. A waiting job is
-checked in every cycle once its window is complete and it is the oldest
-waiting job, and it is dropped with reason busy in the first cycle in which
-starting it would miss the deadline. Its slot is free for a burst whose first
-beat comes 2 or more cycles after the drop and 5 or more cycles after the
-window's last beat.
+checked in every cycle from the cycle after its window's last beat while it is
+the oldest waiting job, whether the correlator is idle or not, and the check in
+cycle c counts its start as cycle c + 2. It is dropped with reason busy in the
+first cycle in which that start would miss the deadline. The next job can
+start on arrival from the cycle after the drop, and a waiting job from 3 cycles
+after the drop. The slot of a dropped job is free for a burst whose first beat
+comes 4 or more cycles after the drop.
 
 The sustained rate is one estimated burst per ``ceil(M/2) * max(N/LANES, 6)``
 cycles. Bursts that start at least that far apart are all estimated. At
