@@ -396,6 +396,11 @@ class EqModel:
     def cut(self, burst, cycle):
         return burst.cut_at is not None and cycle >= burst.cut_at
 
+    # The reset is synchronous and clears the control state at the end of its first cycle, so
+    # a job that is due in that cycle still starts there and is then not resumed.
+    def start_cut(self, burst, cycle):
+        return burst.cut_at is not None and cycle > burst.cut_at
+
     def check_apb(self):
         previous = None
         for access in self.apb:
@@ -432,7 +437,7 @@ class EqModel:
     def job(self, burst):
         p = self.p
         plan = burst.plan
-        started = plan["start"] is not None and not self.cut(burst, plan["start"])
+        started = plan["start"] is not None and not self.start_cut(burst, plan["start"])
         burst.started = started
         burst.ran = started and not self.cut(burst, plan["decided"])
         burst.short = burst.length < burst.cfg["t"] + p.half
@@ -625,7 +630,7 @@ class EqModel:
 
     def jobs(self):
         starts = [(b.plan["start"], b.seq) for b in self.bursts
-                  if b.plan["start"] is not None and not self.cut(b, b.plan["start"])]
+                  if b.plan["start"] is not None and not self.start_cut(b, b.plan["start"])]
         return sorted(starts)
 
     # vector files
