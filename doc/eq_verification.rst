@@ -129,6 +129,16 @@ and noise.
        burst and a TRAIN read in the first cycle after it. The burst after the
        reset is short or trained at the reset values, and the reset finds the
        filter's set cleared by an earlier reset or left by the burst before.
+   * - reset_job_sweep
+     - a trained burst at T = 512 and M = 16 with a short burst and a second
+       trained burst waiting behind it, and a reset of one cycle at every
+       offset from its first beat to two cycles past its set choice
+       (EQ_DELAY_LIMIT + 2), which covers its training, its job's start and
+       end and the second burst's drop. The same three bursts follow from the
+       first cycle after the reset. Four more episodes have a reset of two
+       cycles, at the first beat, the job's start, the job's end and the set
+       choice. A job due in the first cycle of a reset starts in that cycle
+       and is not resumed.
    * - one_beat_train
      - one-beat bursts three cycles apart behind a solved burst (EQ-DR-03)
    * - apb_regs, counters_irq

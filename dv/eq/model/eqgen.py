@@ -583,6 +583,47 @@ def case_reset_sweep(s):
             cycle = pulse_episode(s, cycle, offset, second_beats, fresh)
 
 
+# resets across a trained burst's training and job: a trained burst, a short one and a second
+# trained one waiting behind it, a reset at offset from the first one's first beat, then the
+# same three from the first cycle after the reset
+
+def job_group(s, cycle, src):
+    p = s.p
+    beats = s.tb() + 1
+    s.burst(cycle, s.trained(beats * p.lanes - s.t), src)
+
+    # the second trained burst takes the short one's slot in the first cycle it is free
+    end = s.burst(cycle + beats + 2, s.trained(0)[:, :3 * p.lanes], src + 1)
+    s.burst(end + 2, s.trained(beats * p.lanes - s.t), src + 2)
+
+
+def job_episode(s, cycle, offset, length):
+    p = s.p
+    job_group(s, cycle, 220)
+    low = cycle + offset
+    high = s.reset(low, length)
+
+    # keep the beats inside the reset, which the block ignores, and clear the rest for the next group
+    for k in range(high, len(s.stim)):
+        s.stim.valid[k] = s.stim.start[k] = s.stim.last[k] = 0
+        s.stim.src[k] = s.stim.lanes[k] = 0
+        s.stim.beats[k] = None
+
+    job_group(s, high, 220)
+    return high + p.eq_latency + s.tb() + 5
+
+
+def case_reset_job_sweep(s):
+    p = s.p
+    cycle = s.prologue()
+    eligible = s.tb() + 3
+    for offset in range(p.eq_delay_limit + 3):
+        cycle = job_episode(s, cycle, offset, 1)
+    for offset in (0, eligible, eligible + s.acq(), p.eq_delay_limit):
+        cycle = job_episode(s, cycle, offset, 2)
+    s.final_reads(cycle)
+
+
 def case_one_beat_train(s):
     p = s.p
     cycle = s.prologue()
