@@ -158,7 +158,7 @@ foreach unit $units {
 # The margin is an aim of synthesis alone and is taken back before the
 # reports, which time the netlist at the clock of the constraints.
 set_clock_uncertainty -setup $margin [all_clocks]
-synthesize
+synthesize -effort [optional_setting SYNTH_EFFORT medium]
 set_clock_uncertainty -setup 0 [all_clocks]
 
 # reports
