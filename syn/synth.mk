@@ -64,3 +64,10 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # with wires by fan-out and without the sizing that layout adds. At 200 ps the
 # derotation and fourth-power paths missed the netlist timing by up to 42 ps.
 SYNTH_MARGIN := 320
+
+# Bursa-CR is built at the higher effort. At the default effort one of the
+# eight CORDIC copies of bcr_cpe and a coefficient path of bcr_solve missed the
+# netlist timing by up to 23.1 ps. The other two blocks keep the default.
+SYNTH_EFFORT := high
+SYNTH_EQ_EFFORT := medium
+SYNTH_TR_EFFORT := medium
