@@ -327,8 +327,100 @@ registers, so no path crosses two units.
 
 Ports that are also ports of the block (the AXI4-Stream ports in bcr_ingress
 and bcr_egress, the APB port and ``o_irq`` in bcr_regs, and ``i_rst_n``
-everywhere) keep the port timing of the interface specification and are
-timed from the clock edge at ``i_clk``.
+everywhere) take the port timing of the interface specification, which is
+given at the block's ``i_clk``. In the assembled block the balanced tree
+clocks every register one block clock latency (L_BLOCK) after ``i_clk``. That
+is the deepest unit tree plus the top-level distribution to the unit clock
+pins, and the pin of a unit with a shorter tree is padded to match. A unit is
+laid out with nothing ahead of its clock pin, so these ports are also timed
+from the edge at the unit's registers, with the interface figures moved by
+L_BLOCK.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - maximum (ps)
+     - minimum (ps)
+   * - block input, arrival after the edge
+     - 417 - L_BLOCK = -383
+     - 30 - L_BLOCK = -770
+   * - block output, valid after the edge
+     - 2083 - 417 - L_BLOCK = 866
+     - 30 - L_BLOCK = -770
+
+L_BLOCK is a budget of 800 ps, about 650 ps for the deepest unit tree at WC
+and 150 ps for the top-level distribution, and the layout constraints hold it
+as ``block_clock_latency``. The unit trees were measured in the layouts of
+``make pnr UNIT=...`` as the earliest and latest clock arrival at the unit's
+registers after the edge at the unit's ``i_clk`` (table below), in all nine
+units. The deepest tree, that of bcr_cpe, reaches 573.9 ps at WC, which with
+the 150 ps allowance gives 723.9 ps, inside the budget. The same figure is
+used at BC, where the trees are about 40% shorter, so the hold checks at the
+block inputs ask for more delay at BC than the assembled block needs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - WC earliest (ps)
+     - WC latest (ps)
+     - BC earliest (ps)
+     - BC latest (ps)
+   * - bcr_ingress
+     - 252.9
+     - 410.3
+     - 151.7
+     - 238.9
+   * - bcr_pow4
+     - 374.6
+     - 443.1
+     - 227.5
+     - 269.7
+   * - bcr_cpe
+     - 248.9
+     - 573.9
+     - 152.3
+     - 337.7
+   * - bcr_solve
+     - 87.3
+     - 269.8
+     - 56.1
+     - 151.1
+   * - bcr_regs
+     - 86.5
+     - 119.1
+     - 51.5
+     - 69.8
+   * - bcr_egress
+     - 217.1
+     - 526.9
+     - 127.3
+     - 293.5
+   * - bcr_sync
+     - 164.5
+     - 190.3
+     - 95.2
+     - 111.6
+   * - bcr_nco
+     - 311.1
+     - 354.4
+     - 183.4
+     - 211.0
+   * - bcr_xcorr
+     - 339.4
+     - 396.0
+     - 196.7
+     - 233.3
+
+A block input may change 30 ps after ``i_clk``, so every path from one must
+take about 770 ps at each corner before it reaches a register. A path from a
+block input through a unit to a register of another unit in the same cycle
+must take as long. In bcr_regs the table requests (``o_tbl_req``, ``o_tbl``,
+``o_tbl_clear``) follow the APB inputs in this way, so that path must take at
+least 800 ps at BC and at most 1,217 ps at WC. The buffers of the layout are
+about 2.3 times slower at WC than at BC, so such a path cannot meet both
+checks.
 
 Memories
 --------
