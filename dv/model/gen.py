@@ -190,6 +190,15 @@ def write_bursts(p, model, path):
         handle.write("\n".join(lines) + ("\n" if lines else ""))
 
 
+def write_pushes(p, model, path):
+    # the push cycle of every burst's result at the input port, for check_pushes.py
+    lines = [f"# delay_beats {p.delay_beats}"]
+    lines += [f"{burst.segment} {burst.t0} {burst.result_push} {int(burst.estimated)}"
+              for burst in model.bursts]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
 def write_apb(sc, path):
     lines = []
     for op in sc.apb:
@@ -221,6 +230,7 @@ def generate(case, seed, params, out):
     write_expected(params, model, os.path.join(out, "exp.txt"))
     write_bursts(params, model, os.path.join(out, "bursts.txt"))
     write_apb(sc, os.path.join(out, "apb.txt"))
+    write_pushes(params, model, os.path.join(out, "push_exp.txt"))
     with open(os.path.join(out, "mode.txt"), "w") as handle:
         handle.write(sc.mode + "\n")
     for name, writer in sc.extra.items():
@@ -242,8 +252,10 @@ def main():
     params = Params(lanes=args.lanes, n_max=args.n_max, m_max=args.m_max)
     sc, model = generate(args.case, args.seed, params, args.out)
     beats = sum(len(s) for s in model.expected_beats())
+    margin = "" if model.worst_margin is None else \
+        f", worst result margin {model.worst_margin[0]} cycles at t0 {model.worst_margin[1]}"
     print(f"{args.case}: {sc.now} cycles, {len(model.bursts)} bursts, {beats} output beats, "
-          f"{len(sc.apb)} APB ops, mode {sc.mode}")
+          f"{len(sc.apb)} APB ops, mode {sc.mode}{margin}")
 
 
 if __name__ == "__main__":

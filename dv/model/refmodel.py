@@ -32,6 +32,11 @@ class FragileSchedule(ModelError):
         self.starts = starts
 
 
+# an estimated job whose result would miss the delay line, against the deadline rule's promise
+class LateResult(ModelError):
+    pass
+
+
 # fixed-point arithmetic
 
 def sat(values, width):
@@ -439,6 +444,10 @@ class Burst:
     slips: int = 0
     settle: int = 0
     latency_limit: int = -1
+    stores: bool = False
+    result_push: int = 0
+    job_start: int = None
+    shape: tuple = None
 
 
 # ingress framing
@@ -530,33 +539,85 @@ def burst_symbols(p, sc, burst):
 DEADLINE_TAIL = 23
 OPEN_JOBS = 8
 
-# Cycles of the schedule. Offsets of ctx_tail, end_lag and open_tail count from the last cycle
-# of a job's last pass, ready_lag, short_free and drop_seen from its window's last beat.
+# Cycles of the schedule. Offsets of ctx_tail, end_lag and estimate_hold count from the last
+# cycle of a job's last pass, ready_lag, short_free and drop_seen from its window's last beat,
+# and drop_end, drop_free and drop_arrive from the drop.
 NOMINAL_TIMING = {"slot_slack": 0, "arrive_slack": 0, "ready_lag": 3, "tail": DEADLINE_TAIL,
-                  "ctx_tail": 6, "ctx_wait": 2, "stop_ctx": 2, "end_lag": 5, "open_tail": 19,
-                  "short_free": 4, "job_free": 0, "drop_end": 0, "drop_seen": 1, "head_lag": 0}
+                  "ctx_tail": 6, "ctx_wait": 2, "stop_ctx": 2, "end_lag": 5, "end_hold": 2,
+                  "estimate_hold": 18, "short_free": 4, "job_free": 0, "drop_seen": 1,
+                  "check_ahead": 2, "drop_end": 1, "drop_free": 4, "drop_arrive": 1, "head_lag": 0}
 
-# The specification gives the end of a dropped job only as ready by the cycle of its drop, and
-# does not say in which cycle after its last beat a waiting window counts as complete, nor
-# whether the job behind a dropped one can go in the cycle of the drop. These are swept over
-# their ranges, and every other timing is exact at the ports.
-OPEN_TIMING = {"drop_end": range(0, MARGIN + 1), "drop_seen": range(1, 4), "head_lag": range(0, 2)}
+# The specification does not say from which cycle the job behind a waiting job that starts is
+# the oldest waiting job. That cycle sets a drop only when the job's deadline passes before the
+# job ahead starts, and it is swept around that start. Every other timing is exact at the ports.
+OPEN_TIMING = {"head_lag": range(-1, 2)}
 PORT_TIMING = tuple(key for key in NOMINAL_TIMING if key not in OPEN_TIMING)
 
 
-def schedule(p, bursts, timing):
+class ResultOrder:
+    # cycle of each result push, in burst order, refused bursts included
+    def __init__(self, timing):
+        never = -10 ** 9
+        self.timing = timing
+        self.last_push = [never, never]
+        self.last_open = never
+        self.last_read = never
+        self.last_stores = False
+
+    def push(self, window_last, end=None, ready=None, stores=False):
+        r1, r2 = self.last_push
+        o1 = self.last_open
+        if r2 <= window_last - 2 and o1 <= window_last - 2:
+            ready_open = window_last - 1
+        else:
+            ready_open = max(window_last + 1, r2 + 2, o1 + 1)
+        read = max(ready_open, self.last_read + 1)
+        # the table read waits a cycle for the estimate that the push before writes
+        if read == r1 and self.last_stores:
+            read += 1
+        cycle = max(read, r1) + 1
+        if end is not None:
+            cycle = max(cycle, end + self.timing["end_hold"])
+        if ready is not None:
+            cycle = max(cycle, ready)
+        self.last_push = [cycle, r1]
+        self.last_open = ready_open
+        self.last_read = read
+        self.last_stores = stores
+        return cycle
+
+
+def job_shape(p, burst):
+    # a job runs its passes over the window it has, and checks its deadline with the full N
+    key = (burst.cfg["N"], burst.cfg["M"], burst.window)
+    if burst.shape is None or burst.shape[0] != key:
+        n, m = burst.cfg["N"], burst.cfg["M"]
+        beats = -(-burst.window // p.lanes)
+        duration = p.job_cycles(beats * p.lanes, m)
+        passes = -(-m // 2)
+        burst.shape = (key, (beats, p.job_cycles(n, m), duration, passes, duration // passes))
+    return burst.shape[1]
+
+
+def schedule(p, bursts, timing, pushes=None, starts=None):
     # bursts of one reset segment, in order
     never = -10 ** 9
     slot_free = [never, never]
     corr_free = never
     ctx_free = [never, never]
-    head_from = never
+    arrive_from = never
+    wait_from = never
+    oldest_from = never
     end_taken = never
-    open_jobs = []
+    open_until = []
     outcome = []
+    results = ResultOrder(timing)
+    pushes = [] if pushes is None else pushes
+    starts = [] if starts is None else starts
 
     def open_count(cycle):
-        return sum(1 for first, until in open_jobs if first <= cycle < until)
+        # every job counted here started by the cycle asked about
+        return sum(1 for until in open_until if until > cycle)
 
     def take_end(ready):
         nonlocal end_taken
@@ -565,25 +626,21 @@ def schedule(p, bursts, timing):
 
     for burst in bursts:
         t0 = burst.t0
-        n, m = burst.cfg["N"], burst.cfg["M"]
         wl = burst.window_last
-        beats = -(-burst.window // p.lanes)
-        # a job runs its passes over the window it has, and checks its deadline with the full N
-        deadline = p.job_cycles(n, m)
-        duration = p.job_cycles(beats * p.lanes, m)
-        passes = -(-m // 2)
-        pass_len = duration // passes
+        beats, deadline, duration, passes, pass_len = job_shape(p, burst)
         latest = t0 + p.delay_beats - deadline - timing["tail"]
 
         slot = min(range(2), key=lambda s: slot_free[s])
         if slot_free[slot] > t0 + timing["slot_slack"]:
             outcome.append(("short" if burst.short else "busy", False))
+            pushes.append(results.push(wl))
+            starts.append(None)
             continue
         ctx = min(range(2), key=lambda c: ctx_free[c])
         limit = t0 + timing["arrive_slack"]
         # a window of one beat is short at its first beat and starts no job
         on_arrival = beats > 1 and corr_free <= limit and ctx_free[ctx] <= limit and \
-            head_from <= limit and open_count(limit) < OPEN_JOBS
+            arrive_from <= limit and open_count(limit) < OPEN_JOBS
 
         if burst.short:
             slot_free[slot] = wl + timing["short_free"]
@@ -592,35 +649,48 @@ def schedule(p, bursts, timing):
                 # the job stops at the window's last beat
                 corr_free = wl + 1
                 ctx_free[ctx] = taken + timing["stop_ctx"]
-                head_from = t0 + timing["head_lag"]
-                open_jobs.append((t0, ctx_free[ctx]))
+                open_until.append(ctx_free[ctx])
             outcome.append(("short", True))
+            pushes.append(results.push(wl, end=taken))
+            starts.append(t0 if on_arrival else None)
             continue
 
         if on_arrival:
             start = t0
         else:
             start = max(wl + timing["ready_lag"], corr_free, ctx_free[ctx] + timing["ctx_wait"],
-                        head_from)
-            while open_count(start) >= OPEN_JOBS:
+                        wait_from)
+            while open_count(start - timing["ctx_wait"]) >= OPEN_JOBS:
                 start += 1
 
         if start > latest:
-            # a waiting job is dropped in the first cycle in which starting it would miss its
-            # deadline, once its window is complete and it is the oldest waiting job
-            drop = t0 if on_arrival else max(latest + 1, wl + timing["drop_seen"], head_from)
-            slot_free[slot] = max(drop + 2, wl + 5)
-            take_end(max(t0, drop - timing["drop_end"]))
-            head_from = drop + timing["head_lag"]
+            # The oldest waiting job is checked in every cycle from the one after its window's
+            # last beat, with its start counted check_ahead cycles on, and dropped at the first
+            # miss. A job on arrival is checked at its first beat.
+            if on_arrival:
+                drop = t0
+            else:
+                drop = max(latest - timing["check_ahead"] + 1, wl + timing["drop_seen"], oldest_from)
+            slot_free[slot] = drop + timing["drop_free"]
+            taken = take_end(drop + timing["drop_end"])
+            arrive_from = drop + timing["drop_arrive"]
+            oldest_from = arrive_from
+            wait_from = arrive_from + timing["check_ahead"]
             outcome.append(("busy", True))
+            pushes.append(results.push(wl, end=taken))
+            starts.append(None)
             continue
 
         last = start + duration - 1
-        head_from = start + timing["head_lag"]
+        oldest_from = start + timing["head_lag"]
         corr_free = last + 1
         ctx_free[ctx] = last + timing["ctx_tail"]
-        take_end(last + timing["end_lag"])
-        open_jobs.append((start, last + timing["open_tail"]))
+        taken = take_end(last + timing["end_lag"])
+        push = results.push(wl, end=taken, ready=last + timing["estimate_hold"], stores=burst.stores)
+        pushes.append(push)
+        starts.append(start)
+        # a job that runs is open until its result is in the NCO's queue
+        open_until.append(push + 1)
 
         # the slot is free 2 cycles after the last pass takes the window's last beat, or 4
         # cycles after the pass of a one-pass job on arrival
@@ -666,19 +736,18 @@ def swept_variants():
 
 
 def port_variants():
-    # every combination of the open timings over its range, the rest at their nominal values
+    # the open timings over their ranges, the rest at their nominal values
     variants = [dict(NOMINAL_TIMING)]
-    for drop_end in OPEN_TIMING["drop_end"]:
-        for drop_seen in OPEN_TIMING["drop_seen"]:
-            for head_lag in OPEN_TIMING["head_lag"]:
-                timing = dict(NOMINAL_TIMING, drop_end=drop_end, drop_seen=drop_seen, head_lag=head_lag)
-                if timing not in variants:
-                    variants.append(timing)
+    for key, values in OPEN_TIMING.items():
+        for value in values:
+            timing = dict(NOMINAL_TIMING, **{key: value})
+            if timing not in variants:
+                variants.append(timing)
     return variants
 
 
-def robust_schedule(p, bursts, variants=None):
-    nominal = schedule(p, bursts, NOMINAL_TIMING)
+def robust_schedule(p, bursts, variants=None, pushes=None, starts=None):
+    nominal = schedule(p, bursts, NOMINAL_TIMING, pushes, starts)
     fragile = set()
     for timing in (variants or swept_variants())[1:]:
         other = schedule(p, bursts, timing)
@@ -744,7 +813,20 @@ class Model:
             burst.window_last = burst.t0 + (burst.window - 1) // p.lanes if burst.window else burst.t0
             burst.short = burst.window < p.n_min or burst.window <= 2 * burst.cfg["M"]
 
+        # every window that could be estimated, since the order of results depends on which
+        # estimates are stored
+        candidates = [b for b in bursts if not b.short]
+        results = []
+        for first in range(0, len(candidates), 128):
+            chunk = candidates[first:first + 128]
+            windows = [tuple(burst_symbols(p, sc, b)[:, :b.window]) for b in chunk]
+            results += estimate_windows(p, windows, [b.cfg["M"] for b in chunk],
+                                        [b.cfg["thr"] for b in chunk])
+        for burst, result in zip(candidates, results):
+            burst.stores = result["reliable"]
+
         self.fragile = []
+        self.worst_margin = None
         for segment in range(segments + 1):
             members = [b for b in bursts if b.segment == segment]
             # A scenario at the ports takes every timing that the specification fixes as exact.
@@ -752,27 +834,37 @@ class Model:
             # the ingress keeps every timing open.
             exact = getattr(sc, "exact_timing", ()) or getattr(sc, "exact_deadline", False)
             variants = port_variants() if exact else None
-            nominal, fragile = robust_schedule(p, members, variants)
-            for burst, (result, admitted) in zip(members, nominal):
+            pushes, starts = [], []
+            nominal, fragile = robust_schedule(p, members, variants, pushes, starts)
+            for burst, (result, admitted), push, start in zip(members, nominal, pushes, starts):
                 burst.admitted = admitted
                 burst.estimated = result == "est"
+                burst.result_push = push
+                burst.job_start = start
             self.fragile.extend(members[k] for k in fragile)
         if self.fragile and not getattr(sc, "allow_fragile", False):
             raise FragileSchedule([b.t0 for b in self.fragile])
         for burst in bursts:
             burst.latency_limit = sc.latency.get(burst.t0, -1)
 
-        estimated = [b for b in bursts if b.estimated]
-        windows = []
-        for burst in estimated:
-            sym = burst_symbols(p, sc, burst)[:, :burst.window]
-            windows.append(tuple(sym))
-        results = estimate_windows(p, windows, [b.cfg["M"] for b in estimated],
-                                   [b.cfg["thr"] for b in estimated])
-        for burst, result in zip(estimated, results):
-            burst.est = result["est"]
-            burst.quality = result["quality"]
-            burst.reliable = result["reliable"]
+        # an estimated result is in the NCO's queue one cycle after its push, and at most
+        # DELAY_BEATS - 1 cycles after the first beat
+        for burst in bursts:
+            if not burst.estimated:
+                continue
+            margin = burst.t0 + p.delay_beats - 2 - burst.result_push
+            if self.worst_margin is None or margin < self.worst_margin[0]:
+                self.worst_margin = (margin, burst.t0)
+            if margin < 0:
+                raise LateResult(f"burst at {burst.t0} has its result in the NCO's queue in cycle "
+                                 f"{burst.result_push + 1}, {-margin} cycles later than DELAY_BEATS - 1 "
+                                 f"cycles after its first beat")
+
+        for burst, result in zip(candidates, results):
+            if burst.estimated:
+                burst.est = result["est"]
+                burst.quality = result["quality"]
+                burst.reliable = result["reliable"]
 
         self.settle_bounds(bursts)
         self.events(bursts, framing, truncations, reset_spans, timed)
@@ -856,8 +948,8 @@ class Model:
             if burst.t0 >= end_seg:
                 continue
             self.windows.append((burst.t0 - MARGIN, burst.t0 + MARGIN, "counter", burst))
-            self.windows.append((burst.t0 - MARGIN, min(end_seg, burst.t0 + p.delay_beats + MARGIN),
-                                 "result", burst))
+            pushed = max(burst.t0 + p.delay_beats, burst.result_push + 1)
+            self.windows.append((burst.t0 - MARGIN, min(end_seg, pushed + MARGIN), "result", burst))
             self.windows.append((burst.t0 + p.delay_beats - MARGIN, min(end_seg, burst.settle + MARGIN),
                                  "counter", burst))
         for cycle in framing:

@@ -366,6 +366,44 @@ def check_block(p, checks):
         kinds = ["est" if b.estimated else ("short" if b.short else "busy") for b in model.bursts]
         checks.check(kinds == want, f"contexts: {kinds}, {want} by hand")
 
+    # result pushes behind a job whose estimate is held from cycle 200, worked out by hand
+    # from the descriptor, table read and push rules
+    order = refmodel.ResultOrder(refmodel.NOMINAL_TIMING)
+    pushes = [order.push(10, end=150, ready=200)] + [order.push(13 + 3 * k) for k in range(6)]
+    checks.check(pushes == [200, 201, 203, 204, 206, 207, 209],
+                 f"result order: refused bursts pushed in {pushes}, two in every three cycles by hand")
+    order = refmodel.ResultOrder(refmodel.NOMINAL_TIMING)
+    pushes = [order.push(10, end=90, ready=100, stores=True)]
+    pushes += [order.push(20 + 10 * k, end=40, ready=60, stores=True) for k in range(4)]
+    checks.check(pushes == [100, 101, 103, 105, 107],
+                 f"result order: stored estimates pushed in {pushes}, one in every two cycles by hand")
+    order = refmodel.ResultOrder(refmodel.NOMINAL_TIMING)
+    pushes = [order.push(10, end=20), order.push(30, end=40), order.push(50, end=49)]
+    checks.check(pushes == [22, 42, 51], f"result order: ends held 2 cycles after they are taken, {pushes}")
+
+    # a waiting job dropped in the cycle before its latest start, its slot free 4 cycles later
+    if (p.lanes, p.n_max, p.m_max) == (64, 1024, 16):
+        sc = Scenario(p, 5, "selfcheck drop")
+        sc.reset(4)
+        admitted = []
+        for probe in (111, 112):
+            sc.write(sc.now, "EST_CFG", 1024 | (16 << 16))
+            sc.idle(20)
+            base = sc.now
+            sc.burst(signal_burst(channel, 1024)[0], src=10)
+            sc.write(base + 7, "EST_CFG", 256 | (16 << 16))
+            # latest start 20 + 160 - 48 - 23 = 109, so the drop is in cycle 108
+            sc.until(base + 20)
+            sc.burst(signal_burst(channel, 256)[0], src=11)
+            sc.until(base + probe)
+            sc.burst(signal_burst(channel, 256)[0], src=12)
+            sc.idle(400)
+            admitted.append(base + probe)
+        model = refmodel.Model(p, sc).run()
+        seen = {b.t0: b.admitted for b in model.bursts}
+        checks.check([seen[t] for t in admitted] == [False, True],
+                     f"drop: bursts 111 and 112 cycles after the long job admitted {[seen[t] for t in admitted]}")
+
     # address bits 1:0 are ignored
     regs = refmodel.Registers(p)
     checks.check(regs.read(0x001) == (p.id_value, 0) and regs.read(0x003) == (p.id_value, 0),
