@@ -1,4 +1,4 @@
-from refmodel import FragileSchedule, Model
+from refmodel import MARGIN, FragileSchedule, Model, parse_framing
 from channel import stream
 from scenario import ADDR, COUNTER_NAMES, Scenario, drain_time, legal_n, new_channel, noise_burst, \
     outcome_note, random_word, signal_burst, zero_burst
@@ -8,6 +8,16 @@ THRESHOLDS = [0x0000, 0x0800, 0x0F5C, 0x2000, 0x8000, 0xFFFF]
 CLEAR = 9
 TABLE_QUIET = 48
 SETTINGS_GAP = 24
+
+
+def output_bound(p, sc):
+    # the last output beat so far by the model's bound, at the largest sync offset, since
+    # long stalls can hold a burst's output well past the drain time of its own beats
+    bursts = parse_framing(p, sc)[0]
+    for burst in bursts:
+        burst.cfg = {"S": p.s_max}
+    Model(p, sc).settle_bounds(bursts)
+    return max((burst.settle for burst in bursts), default=0)
 
 
 def build(p, seed):
@@ -131,6 +141,7 @@ def build(p, seed):
 
             # quiet block: output settings, the hot part of the table, interrupt clears
             if phase["quiet_ops"]:
+                sc.until(output_bound(p, sc) + MARGIN + 1)
                 when = sc.now
                 sc.write(when, "CPE_CFG", int(rng.integers(p.l_min, p.l_max + 1)))
                 sc.write(when, "SYNC_CFG", int(rng.integers(0, 3)) | (int(rng.choice([0x60, 0x80])) << 8))
