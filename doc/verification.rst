@@ -148,8 +148,8 @@ the job's last lag pairs are still in the correlator. It runs with
 ingress does, one cycle sooner than the other tests.
 
 The top-level test ``deadline_edge`` leaves no decision open. Its model takes
-the deadline rule of the specification as exact and keeps every other timing
-8 cycles from its boundary. Each waiting job waits behind a job of N_MAX and
+the deadline rule and every other timing of the schedule as exact. Each
+waiting job waits behind a job of N_MAX and
 M_MAX that started on arrival, and its first beat is moved from 2 cycles
 inside its deadline to 2 cycles outside in steps of one cycle. The waiting
 windows are 256, 512 and N_MAX symbols where the build allows them, each with
@@ -173,18 +173,32 @@ test.
 Top-level stress tests
 ----------------------
 
-At the top level the model finds an open decision by running the estimator
-schedule again for every timing offset from -8 to +8 cycles, one timing at a
-time and all of them together. A burst whose outcome changes under any offset
-is moved later. Trying only the two bounds is not enough, because a decision
-that follows a train of short bursts can flip at an offset in between and agree
-again at both bounds. A scenario can name the timings that the specification
-fixes (``exact_timing``), and it can ask for N, M and the threshold to be
-captured exactly at the first beat (``exact_capture``). Every top-level
-scenario takes the admission of a burst to a free slot and the release of a
-slot by a short window, a dropped job or an estimated job as exact, as the
-interface specification gives their cycles. The estimator testbench keeps every
-timing open, because its ingress stand-in admits and taps on its own timing.
+At the top level the model takes every timing of the estimator schedule that
+the interface specification gives as exact. These are the admission of a
+burst to a free slot, the release of a slot, the solver contexts, the order in
+which ends are taken, the drop of a waiting job and what it frees, the cycle of
+every result push in burst order and the limit of 8 open jobs. The
+specification does not give the cycle from which the job behind a waiting job
+that starts is the oldest waiting job. That cycle decides a drop only when the
+job's deadline passes before the job ahead starts, and the model runs the
+schedule again with it one cycle earlier and one cycle later. A burst whose
+outcome changes is moved later. A scenario can ask for N, M and the threshold
+to be captured exactly at the first beat (``exact_capture``). The model
+refuses a scenario in which an estimated result would be in the NCO's queue
+later than DELAY_BEATS - 1 cycles after its burst's first beat.
+
+The tests that run ``dv/model/check_pushes.py`` after the simulation compare
+the cycle of every result push, as the testbench sees ``res_push``, with the
+model's. The testbench sees the pushes a fixed number of cycles after the
+input port, which the specification does not give, so the cycles are compared
+relative to the first push.
+
+The estimator testbench keeps every timing of the schedule open, because its
+ingress stand-in admits and taps on its own timing. Its model runs the schedule
+again for every timing offset from -8 to +8 cycles, one timing at a time and
+all of them together. Trying only the two bounds is not enough, because a
+decision that follows a train of short bursts can flip at an offset in between
+and agree again at both bounds.
 
 .. list-table::
    :header-rows: 1
@@ -205,7 +219,23 @@ timing open, because its ingress stand-in admits and taps on its own timing.
        At N = 512 and M = 16 a burst that finds the estimator idle right after
        the queue carries the 80-cycle latency line in the production build.
        The test ends with one-beat bursts at the highest rate for as long as a
-       job of N_MAX and M_MAX takes. The schedule is exact for the deadline.
+       job of N_MAX and M_MAX takes. In the m64 build ``result_pile_pushes``
+       runs the same stimulus and compares every result push with the model.
+   * - ``late_result``
+     - prod, m64
+     - A job of N_MAX and M_MAX starts on arrival, and one-beat bursts follow
+       every 3 cycles while it runs, so that their results queue behind its
+       result. Bursts of N symbols then come as soon as the job before each
+       ends, with one-beat bursts between them, for DELAY_BEATS cycles plus
+       twice the long job. They have N_MAX and M_MAX, 512 and N_MIN symbols
+       with M_MAX, or N_MIN symbols with M of 4 and 1, and the short jobs are
+       soon held back by the limit of 8 open jobs. Further runs put a waiting
+       job of N_MIN or 512 symbols and M_MAX at its deadline edge behind the
+       long job. Every result push is compared with the model. In seed 1 the
+       smallest margin of an estimated result to DELAY_BEATS - 1 is 4 cycles in
+       both builds, for a waiting job at its deadline edge, and that of any
+       other result is 7 cycles (``make test`` for the production build and
+       ``make test-long`` for the m64 build).
    * - ``spec_edges``
      - prod
      - Exact admission, deadline and capture. A burst arrives 1 to 9 cycles
@@ -254,17 +284,14 @@ timing open, because its ingress stand-in admits and taps on its own timing.
        valid bits and STATUS. A reset falls in an open burst with output still
        due. The test runs in overrun mode, and counter reads during traffic
        are checked for their response only.
-   * - ``contest``, ``contest_seed2``
+   * - ``contest``, ``contest_seed2``, ``contest_seed3``
      - prod
      - Bursts of 1 to 4 beats between windows of N to N + 2 beats, with
        first beats 3 to 70 cycles apart, at N = 512 and 1024 with M = 16 and
        at N_MIN with M of 1, 2 and 4, so that the slots, the solver contexts
        and the order in which ends are taken are contested. Every timing of
-       the schedule is exact except three that the specification leaves
-       open: the cycle in which a waiting job whose window completes after
-       its deadline is dropped, the cycle from which the next job can start
-       after a drop, and the cycle, at or before the drop, in which the
-       dropped job's end is ready.
+       the schedule is exact. ``contest_seed3`` also compares every result
+       push with the model.
    * - ``apb_unaligned``
      - prod
      - Accesses with address bits 1:0 set. ID is read at 0x001, 0x002 and
