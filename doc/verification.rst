@@ -279,9 +279,10 @@ and agree again at both bounds.
        specification, stalls of 1 to 32 cycles and long enough to overrun the
        buffer, and APB traffic while bursts run (source table writes and reads
        of entries that no burst uses, counter, STATUS and TBL_VALID reads, and
-       settings writes). Quiet blocks between phases change the output
-       settings, write the source table entries of the bursts, clear the
-       valid bits and STATUS. A reset falls in an open burst with output still
+       settings writes). Quiet blocks between phases start once the output of
+       every earlier burst has left by the model's bound, and they change the
+       output settings, write the source table entries of the bursts, clear
+       the valid bits and STATUS. A reset falls in an open burst with output still
        due. The test runs in overrun mode, and counter reads during traffic
        are checked for their response only.
    * - ``contest``, ``contest_seed2``, ``contest_seed3``
@@ -292,6 +293,15 @@ and agree again at both bounds.
        and the order in which ends are taken are contested. Every timing of
        the schedule is exact. ``contest_seed3`` also compares every result
        push with the model.
+   * - ``drop_follow``
+     - prod, l16, m64, m4
+     - A job of N_MIN symbols and M of 4 starts on arrival, and a window of
+       N_MAX with M_MAX arrives while it runs, waits and is dropped once its
+       window is complete. A burst of N_MAX follows 0, 1 or 2 cycles after the
+       drop. It is dropped in the first run, where it cannot start on
+       arrival, and estimated on arrival in the other two. Every result push
+       is compared with the model, which in the l16 build also fixes the cycle
+       in which the dropped job's end is ready.
    * - ``apb_unaligned``
      - prod
      - Accesses with address bits 1:0 set. ID is read at 0x001, 0x002 and
