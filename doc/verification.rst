@@ -1246,11 +1246,11 @@ has two states, so there the X checks cannot fail, and only the run in the
 team simulator shows an unknown output.
 
 The production netlist of the release was measured by ``make gate`` from a
-clean clone on the eight-core machine while ``make synth`` ran beside it.
-Synthesis took 236 s and the simulation of ``smoke`` 15 s. The run passed:
-every beat, APB response and port check matched (902 checks), and every
-control output was known in every cycle after the end of reset. The netlist
-has 1,508,560 cells.
+clean clone on the eight-core machine while ``make synth-cr`` ran beside it.
+Synthesis, at the effort of ``make synth``, took 849 s on three threads and
+the simulation of ``smoke`` 24 s. The run passed: every beat, APB response
+and port check matched (902 checks), and every control output was known in
+every cycle after the end of reset. The netlist has 1,455,814 cells.
 
 Before bcr_egress reset its ``tlast`` and ``tuser`` registers, the same run
 failed its X checks on o_m_tlast and the o_m_tuser flags, which were x from
