@@ -119,6 +119,14 @@ def first_t0(p, half, lead_beats=None):
 
 # cases
 
+def read_totals(sc, cycle):
+    """every counter and STATUS, read from the given cycle on"""
+    sc.apb_cycle = cycle
+    for k in range(len(tm.COUNTERS)):
+        sc.read(tm.ADDR_COUNTERS + 4 * k)
+    sc.read(tm.ADDR_STATUS)
+
+
 def case_mid_window(sc):
     p = sc.p
     sc.program()
@@ -315,10 +323,7 @@ def case_reset_sweep(sc):
         early = 4 * p.lanes + half + 2
         sc.burst(early, half, length, snr_db=20, cycle=sc.epoch)
         end = sc.end_cycle(early, half, length)
-    sc.apb_cycle = end + 12
-    for k in range(len(tm.COUNTERS)):
-        sc.read(tm.ADDR_COUNTERS + 4 * k)
-    sc.read(tm.ADDR_STATUS)
+    read_totals(sc, end + 12)
     return sc.apb_cycle + 12
 
 
@@ -342,10 +347,7 @@ def case_not_sent(sc):
     t3 = sc.next_t0(t2, half, length, half, gap=4)
     sc.burst(t3, half, length, snr_db=20)
     end = sc.end_cycle(t3, half, length)
-    sc.apb_cycle = end + 12
-    for k in range(len(tm.COUNTERS)):
-        sc.read(tm.ADDR_COUNTERS + 4 * k)
-    sc.read(tm.ADDR_STATUS)
+    read_totals(sc, end + 12)
     return sc.apb_cycle + 2
 
 
@@ -381,10 +383,7 @@ def case_refusals(sc):
     fb3, _ = sc.span(t3, half, length)
     sc.burst(t3, half, length, snr_db=20, cycle=sc.epoch + fb3 - 2)
     end = sc.end_cycle(t3, half, length)
-    sc.apb_cycle = end + 12
-    for k in range(len(tm.COUNTERS)):
-        sc.read(tm.ADDR_COUNTERS + 4 * k)
-    sc.read(tm.ADDR_STATUS)
+    read_totals(sc, end + 12)
     sc.write(tm.ADDR_STATUS, 0x0F)
     sc.read(tm.ADDR_STATUS)
     sc.write(tm.ADDR_STATUS, 0x70)
@@ -562,10 +561,7 @@ def case_random(sc, count=6):
         last = (t, half, length)
     sc.gaps = gaps
     end = sc.end_cycle(*last)
-    sc.apb_cycle = end + 12
-    for k in range(len(tm.COUNTERS)):
-        sc.read(tm.ADDR_COUNTERS + 4 * k)
-    sc.read(tm.ADDR_STATUS)
+    read_totals(sc, end + 12)
     return sc.apb_cycle + 12
 
 
