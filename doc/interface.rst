@@ -450,9 +450,11 @@ has its result in the NCO's queue at most DELAY_BEATS - 1 cycles after the
 burst's first beat, one cycle before that beat leaves the delay line. A job
 that can start at the burst's first beat is checked then. A waiting job is
 checked in every cycle from the cycle after its window's last beat while it is
-the oldest waiting job, whether the correlator is idle or not, and the check in
-cycle c counts its start as cycle c + 2. It is dropped with reason busy in the
-first cycle in which that start would miss the deadline. The next job can
+the oldest waiting job, whether the correlator is idle or not. A waiting job
+leaves the queue at the check that starts it, so the job behind it is the
+oldest waiting job from the next cycle. The check in cycle c counts its start
+as cycle c + 2. It is dropped with reason busy in the first cycle in which
+that start would miss the deadline. The next job can
 start on arrival from the cycle after the drop, and a waiting job from 3 cycles
 after the drop. The slot of a dropped job is free for a burst whose first beat
 comes 4 or more cycles after the drop.
@@ -583,10 +585,10 @@ Registers
 
 The APB4 port has 12 address bits and 32-bit registers. Bits 1:0 of the
 address are ignored. Accesses complete with no wait state, except source table
-accesses, which take one wait state, and more while the table is in use by the
-hardware. A write with ``i_pstrb`` other than ``4'hf``, to a read-only
-register, to an unmapped address or of an illegal value returns ``o_pslverr``
-and changes nothing. A read of an unmapped address returns zero with
+accesses, which take one wait state (none for a write refused with
+``o_pslverr``), and more while the table is in use by the hardware. A write
+with ``i_pstrb`` other than ``4'hf``, to a read-only register, to an unmapped
+address or of an illegal value returns ``o_pslverr`` and changes nothing. A read of an unmapped address returns zero with
 ``o_pslverr``.
 
 .. list-table::

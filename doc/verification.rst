@@ -177,13 +177,16 @@ At the top level the model takes every timing of the estimator schedule that
 the interface specification gives as exact. These are the admission of a
 burst to a free slot, the release of a slot, the solver contexts, the order in
 which ends are taken, the drop of a waiting job and what it frees, the cycle of
-every result push in burst order and the limit of 8 open jobs. The
-specification does not give the cycle from which the job behind a waiting job
-that starts is the oldest waiting job. That cycle decides a drop only when the
-job's deadline passes before the job ahead starts, and the model runs the
-schedule again with it one cycle earlier and one cycle later. A burst whose
-outcome changes is moved later. A scenario can ask for N, M and the threshold
-to be captured exactly at the first beat (``exact_capture``). The model
+every result push in burst order and the limit of 8 open jobs. One exact
+timing is not taken: the cycle from which the job behind a waiting job that
+starts is the oldest waiting job, which the specification puts at the cycle
+after the check that starts the job ahead. That cycle decides a drop only when
+the job's deadline passes before the job ahead starts. The model takes it as
+the start of the job ahead and runs the schedule again with it one cycle
+earlier, as specified, and one cycle later. A burst whose outcome changes is
+moved later, so that timing is not driven at the ports. A scenario can ask
+for N, M and the threshold to be captured exactly at the first beat
+(``exact_capture``). The model
 refuses a scenario in which an estimated result would be in the NCO's queue
 later than DELAY_BEATS - 1 cycles after its burst's first beat.
 

@@ -547,9 +547,10 @@ NOMINAL_TIMING = {"slot_slack": 0, "arrive_slack": 0, "ready_lag": 3, "tail": DE
                   "estimate_hold": 18, "short_free": 4, "job_free": 0, "drop_seen": 1,
                   "check_ahead": 2, "drop_end": 1, "drop_free": 4, "drop_arrive": 1, "head_lag": 0}
 
-# The specification does not say from which cycle the job behind a waiting job that starts is
-# the oldest waiting job. That cycle sets a drop only when the job's deadline passes before the
-# job ahead starts, and it is swept around that start. Every other timing is exact at the ports.
+# The job behind a waiting job that starts is the oldest waiting job from the cycle after the
+# check that starts the job ahead, one cycle before that start (head_lag -1). The model does not
+# take that cycle as exact: it sets a drop only when the job's deadline passes before the job
+# ahead starts, and it is swept around that start. Every other timing is exact at the ports.
 OPEN_TIMING = {"head_lag": range(-1, 2)}
 PORT_TIMING = tuple(key for key in NOMINAL_TIMING if key not in OPEN_TIMING)
 
