@@ -9,7 +9,8 @@ module bcr_burst_front
     parameter int SLOT_INDEX_W = $clog2(SLOT_COUNT),
     parameter int HEAD_W       = 1,
     parameter int SIDE_W       = SEQUENCE_W + SRC_W + LANE_CNT_W + 3,
-    parameter int ROW_COPY_W   = 0
+    parameter int ROW_COPY_W   = 0,
+    parameter bit LINE_OUT_REG = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -315,7 +316,8 @@ module bcr_burst_front
       .WIDTH     ($bits(line_word_t)),
       .DELAY     (LINE_DELAY),
       .BANK_DEPTH(BANK_DEPTH),
-      .ROW_COPY_W(ROW_COPY_W)
+      .ROW_COPY_W(ROW_COPY_W),
+      .OUTPUT_REG(LINE_OUT_REG)
   ) u_line (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

@@ -2,7 +2,8 @@ module bcr_delay_line #(
     parameter int WIDTH = 8,
     parameter int DELAY = 8,
     parameter int BANK_DEPTH = 128,
-    parameter int ROW_COPY_W = 0
+    parameter int ROW_COPY_W = 0,
+    parameter bit OUTPUT_REG = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -22,6 +23,10 @@ module bcr_delay_line #(
   localparam int LONG_BANKS = (BANKS > 0) ? DELAY % BANKS : 0;
   localparam int WORD_W = WIDTH + 1;
 
+  // With OUTPUT_REG the output leaves a register behind the last ram, and
+  // that bank holds one word less, so the delay is the same.
+  localparam int LAST_CUT = OUTPUT_REG ? 1 : 0;
+
   // A bank of more than one row of tiles selects the row of every read bit
   // with one register. ROW_COPY_W above zero gives each group of that many
   // bits its own copy of it, 0 keeps the single register.
@@ -31,7 +36,7 @@ module bcr_delay_line #(
     $error("bcr_delay_line: DELAY %0d is under 2", DELAY);
   end
 
-  if (SHORT_DEPTH < 2) begin : g_bad_bank
+  if (SHORT_DEPTH - LAST_CUT < 2) begin : g_bad_bank
     $error("bcr_delay_line: BANK_DEPTH %0d leaves a bank under 2 words", BANK_DEPTH);
   end
 
@@ -49,7 +54,8 @@ module bcr_delay_line #(
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     // one word per cycle of delay, the last in the ram's read register
-    localparam int DEPTH = SHORT_DEPTH + ((bank < LONG_BANKS) ? 1 : 0);
+    localparam int DEPTH = SHORT_DEPTH + ((bank < LONG_BANKS) ? 1 : 0)
+                         - ((bank == BANKS - 1) ? LAST_CUT : 0);
     localparam int ADDR_W = $clog2(DEPTH);
 
     word_t write_word;
@@ -124,8 +130,25 @@ module bcr_delay_line #(
 `endif
   end
 
-  // output straight from the last ram's read register
-  assign o_valid = line_valid[BANKS];
-  assign o_data  = line_data[BANKS];
+  // output
+  if (OUTPUT_REG) begin : g_out_reg
+    logic             out_valid_r;
+    logic [WIDTH-1:0] out_data_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        out_valid_r <= 1'b0;
+      end else begin
+        out_valid_r <= line_valid[BANKS];
+      end
+      out_data_r <= line_data[BANKS];
+    end
+
+    assign o_valid = out_valid_r;
+    assign o_data  = out_data_r;
+  end else begin : g_out_ram
+    assign o_valid = line_valid[BANKS];
+    assign o_data  = line_data[BANKS];
+  end
 
 endmodule

@@ -1,7 +1,8 @@
 module bcr_delay_line_check #(
     parameter int WIDTH = 4,
     parameter int DELAY = 6,
-    parameter int BANK_DEPTH = 128
+    parameter int BANK_DEPTH = 128,
+    parameter bit OUTPUT_REG = 1'b0
 ) (
     input logic             i_clk,
     input logic             i_rst_n,
@@ -15,7 +16,8 @@ module bcr_delay_line_check #(
   bcr_delay_line #(
       .WIDTH     (WIDTH),
       .DELAY     (DELAY),
-      .BANK_DEPTH(BANK_DEPTH)
+      .BANK_DEPTH(BANK_DEPTH),
+      .OUTPUT_REG(OUTPUT_REG)
   ) u_dut (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
