@@ -57,7 +57,8 @@ module bcr_eq_ingress
 
   // Each tile column of a delay-line bank takes its own copy of the ram's
   // read-row register, because the single register reached every bit of
-  // o_dl_data through a deep buffer tree.
+  // o_dl_data through a deep buffer tree. The line's output is registered
+  // as well, so that the macro read and the row select stay inside the unit.
   localparam int LINE_ROW_COPY_W = 64;
 
   if ((1 << LANE_SHIFT) != LANES) begin : g_bad_lanes
@@ -88,14 +89,15 @@ module bcr_eq_ingress
   eq_side_t                  hold_side;
 
   bcr_burst_front #(
-      .DELAY     (DELAY),
-      .BANK_DEPTH(LINE_BANK_DEPTH),
-      .TIME_W    (EQ_TS_W),
-      .SEQUENCE_W(EQ_SEQ_W),
-      .SLOT_COUNT(EQ_SLOTS),
-      .HEAD_W    (BEAT_IDX_W),
-      .SIDE_W    ($bits(eq_side_t)),
-      .ROW_COPY_W(LINE_ROW_COPY_W)
+      .DELAY       (DELAY),
+      .BANK_DEPTH  (LINE_BANK_DEPTH),
+      .TIME_W      (EQ_TS_W),
+      .SEQUENCE_W  (EQ_SEQ_W),
+      .SLOT_COUNT  (EQ_SLOTS),
+      .HEAD_W      (BEAT_IDX_W),
+      .SIDE_W      ($bits(eq_side_t)),
+      .ROW_COPY_W  (LINE_ROW_COPY_W),
+      .LINE_OUT_REG(1'b1)
   ) u_front (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),

@@ -70,7 +70,15 @@ module bcr_eq_ingress_store
 
   // training beats
   // A read never meets the write of the same word: a slot is read only once
-  // its training beats are in, so the ram needs no bypass.
+  // its training beats are in, so the ram needs no bypass. The ram is read in
+  // the cycle of the request and its data registered, so that o_rd_data
+  // leaves a register in the same cycle as the request's reference and tag.
+  logic  [ADDR_W-1:0] wr_addr;
+  beat_t              ram_rdata;
+  beat_t              out_data_r;
+
+  assign wr_addr = word_addr(i_wr_slot, i_wr_beat);
+
   bcr_ram_1r1w #(
       .WIDTH (BEAT_W),
       .DEPTH (WORDS),
@@ -78,12 +86,20 @@ module bcr_eq_ingress_store
   ) u_ram (
       .i_clk  (i_clk),
       .i_we   (i_wr_en),
-      .i_waddr(word_addr(i_wr_slot, i_wr_beat)),
+      .i_waddr(wr_addr),
       .i_wdata(i_wr_data),
-      .i_re   (req_valid_r),
-      .i_raddr(word_addr(req_slot_r, req_beat_r)),
-      .o_rdata(o_rd_data)
+      .i_re   (i_rd_en),
+      .i_raddr(word_addr(i_rd_slot, i_rd_beat)),
+      .o_rdata(ram_rdata)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (req_valid_r) begin
+      out_data_r <= ram_rdata;
+    end
+  end
+
+  assign o_rd_data = out_data_r;
 
   // reference of the beat
   logic      out_valid_r;
@@ -121,9 +137,20 @@ module bcr_eq_ingress_store
     @(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> (int'(i_rd_beat) < TB_MAX);
   endproperty
 
+  // the word is not written in the cycle after its read either
+  logic [ADDR_W-1:0] req_addr;
+
+  assign req_addr = word_addr(req_slot_r, req_beat_r);
+
+  property p_rd_apart;
+    @(posedge i_clk) (req_valid_r && i_wr_en) |-> (wr_addr != req_addr);
+  endproperty
+
   a_wr_range :
   assert property (p_wr_range);
   a_rd_range :
   assert property (p_rd_range);
+  a_rd_apart :
+  assert property (p_rd_apart);
 
 endmodule
