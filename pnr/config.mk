@@ -52,7 +52,7 @@ export PLACE_DENSITY ?= 0.60
 # The units pass whole beats between them, so pins take every track. The die
 # of bcr_ingress has room for its pins at the usual spacing, and pins on every
 # track there left spacing faults at the die edge.
-ifeq ($(filter $(UNIT),bcr_ingress bcr_eq_ingress),)
+ifneq ($(UNIT),bcr_ingress)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
@@ -91,18 +91,17 @@ ifneq ($(filter $(UNIT),bcr_ingress bcr_eq_ingress),)
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))input_hold.tcl
 endif
 
-# The look-ahead register of bcr_eq_ingress writes the delay-line macros
-# beside it, and that path repaired to a margin of zero left 1.5 ps short at
-# BC after routing. Paths into its macros are repaired to 5 ps.
+# Hold paths of bcr_eq_ingress lost up to 8.3 ps of slack at BC between the
+# repair after global routing and the routed layout, into its register-file
+# macros and between the registers of the input stream, whose clock arrivals
+# lie up to 108 ps apart. Every path is repaired to 10 ps after the clock
+# tree and after global routing, and the paths into the macros to 20 ps after
+# global routing.
 ifeq ($(UNIT),bcr_eq_ingress)
-export MACRO_HOLD_MARGIN = 5
-endif
-
-# The repair after global routing of bcr_eq_ingress found about 1,500 hold
-# faults of its own, and repaired to a margin of zero it left the macro path
-# above 1.9 ps short at BC. It repairs to 5 ps, as the macros do.
-ifeq ($(UNIT),bcr_eq_ingress)
-export HOLD_SLACK_MARGIN = 5
+export HOLD_SLACK_MARGIN = 10
+export MACRO_HOLD_MARGIN = 10
+export PRE_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))macro_hold.tcl
+export POST_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))macro_hold_off.tcl
 endif
 
 export POST_FINAL_REPORT_TCL = $(UNIT_REPORT_TCL)

@@ -1,0 +1,1 @@
+unset_clock_uncertainty -hold [get_pins -quiet {*/rclk */wclk}]
