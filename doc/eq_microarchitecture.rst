@@ -126,8 +126,17 @@ depth at production, and the sideband waits one cycle so that a truncation,
 known one cycle late, lands on the burst's last kept beat.
 At production the bank is two rows of tiles deep, and each tile column of 64
 bits has its own copy of the bank's read-row register (``ROW_COPY_W`` of 64),
-because a single register selected the row for every bit of ``o_dl_data``
-through a deep buffer tree.
+because a single register selected the row for every bit of the line's
+output through a deep buffer tree.
+
+``o_dl_data`` and ``o_rd_data`` leave registers, because the macros take
+218 ps from the clock to their read data, about half of the 417 ps of a unit
+output. The line's output register follows a bank one word shorter
+(``OUTPUT_REG`` of ``bcr_delay_line``). The training store is read in the
+cycle in which the request arrives at the unit's inputs, and its data is
+registered beside the request register, so a read still returns in
+RD_LAT cycles. A store word is therefore neither written in the cycle of its
+read nor in the cycle after it.
 
 bcr_eq_foe
 ^^^^^^^^^^

@@ -1128,7 +1128,8 @@ a checker under ``formal/``. The bind files are listed in the test directory's
      - as above
    * - delay line, whose valid and data leave DELAY cycles after they enter
      - ``delay_line.sby`` delay4, delay5, delay6, delay9, and banks7 and
-       banks9 with banks of at most 4 words in series (prove, 8 to 13)
+       banks9 with banks of at most 4 words in series (prove, 8 to 13), and
+       out4, out6 and out_banks9 with the registered output (``OUTPUT_REG``)
      - bcr_delay_line_sva ``a_valid``, ``a_data``, bound into bcr_delay_line
      - as above
    * - RAM address range of the delay line's memory
