@@ -63,7 +63,7 @@ Units
      - APB4 slave, configuration, staged sync word, source table access,
        counters, status and interrupt
 
-Four modules serve Bursa-CR and Bursa-EQ alike, so that the two blocks keep
+Three modules serve Bursa-CR and Bursa-EQ alike, so that the two blocks keep
 one copy of the logic they have in common.
 
 .. list-table::
@@ -80,10 +80,6 @@ one copy of the logic they have in common.
        (the estimator window here, the training in Bursa-EQ), look-ahead
        stage, delay line and ingress events
      - bcr_ingress, bcr_eq_ingress
-   * - bcr_apb_front
-     - APB access decode, PREADY and PSLVERR from the register unit's done
-       and error, APB protocol assertions
-     - bcr_regs, bcr_eq_regs
    * - bcr_build_checks
      - Elaboration checks of the lane count, the delay line, the queue depth
        and the sequence number width
@@ -271,6 +267,25 @@ held back. In bcr_xcorr the flag decides only registers: a stored job's first
 read goes out whether a context is free or not, and its data is not used when
 the job does not start.
 
+bcr_regs loads each APB request into registers in its setup phase (``PSEL``
+high, ``PENABLE`` low): the direction, word address, write data and strobe
+check, and with them the table request (``o_tbl_req``) and the table clear
+(``o_tbl_clear``) of the access phase that follows. The access phase decodes,
+answers and writes from those registers. Its read data is selected from the
+registers and inputs of that cycle, so the counters, STATUS and the table
+valid bits read as they stand in the cycle in which the access completes, and
+``o_pready`` of a table access follows the acknowledge of bcr_solve in the
+same cycle. The only block input that reaches an output in the same cycle is
+``i_rst_n``, because ``o_pready`` must be low while ``i_rst_n`` is low. The
+request registers follow the bus and are not reset, so that an access held
+across a reset completes in the first cycle after it. A table request held
+across a reset reaches bcr_solve during the reset as well, where a write can
+land only in an entry whose valid bit the same reset clears. The registers
+rely on the setup phase that APB puts ahead of every access phase, and
+assertions in bcr_regs check that it is there and that the registers hold the
+request of each access phase. The shared bcr_apb_front of Bursa-EQ answers
+from the bus in the access phase and is not used here.
+
 Unit boundary timing
 --------------------
 
@@ -320,10 +335,11 @@ registers, so no path crosses two units.
      - ``o_rd_en``
      - ``i_z_side``
      - bcr_pow4 (``i_rd_en``)
-   * - bcr_regs
-     - ``o_tbl_req``, ``o_tbl``, ``o_tbl_clear``
-     - APB inputs
-     - bcr_solve (``i_tbl_req``, ``i_tbl``, ``i_tbl_clear``)
+
+bcr_regs drives its table requests (``o_tbl_req``, ``o_tbl``,
+``o_tbl_clear``) from registers and meets the plain output budget. The table
+inputs of bcr_solve (``i_tbl_req``, ``i_tbl``, ``i_tbl_clear``) keep the later
+arrival of a path through a unit.
 
 Ports that are also ports of the block (the AXI4-Stream ports in bcr_ingress
 and bcr_egress, the APB port and ``o_irq`` in bcr_regs, and ``i_rst_n``
@@ -416,11 +432,14 @@ block inputs ask for more delay at BC than the assembled block needs.
 A block input may change 30 ps after ``i_clk``, so every path from one must
 take about 770 ps at each corner before it reaches a register. A path from a
 block input through a unit to a register of another unit in the same cycle
-must take as long. In bcr_regs the table requests (``o_tbl_req``, ``o_tbl``,
-``o_tbl_clear``) follow the APB inputs in this way, so that path must take at
-least 800 ps at BC and at most 1,217 ps at WC. The buffers of the layout are
-about 2.3 times slower at WC than at BC, so such a path cannot meet both
-checks.
+must take as long. On a unit output that path would have to take at least
+800 ps at BC and at most 1,217 ps at WC, and the buffers of the layout are
+about 2.3 times slower at WC than at BC, so no unit output follows a block
+input in the same cycle. A block output may change from 770 ps before the
+edge, so a path from a block input to a block output needs no hold delay.
+``i_rst_n`` reaches ``o_pready`` in bcr_regs and ``o_m_tvalid`` in bcr_egress
+in this way, and the registers behind it in those two units are padded by
+hold repair rather than by a chain at the pin.
 
 Memories
 --------

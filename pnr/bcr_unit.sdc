@@ -25,10 +25,12 @@ set unit_out_max [expr {$clock_period - 417}]
 set unit_out_min -30
 set through_max 834
 
-# ports on a path that crosses a unit without a register
+# ports on a path that crosses a unit without a register, and the table
+# inputs of bcr_solve, which keep that later arrival although bcr_regs drives
+# them from registers
 set through_patterns {
     o_res_pop i_res_pop o_rd_en i_rd_en
-    o_tbl_req i_tbl_req o_tbl[*] i_tbl[*] o_tbl_clear i_tbl_clear
+    i_tbl_req i_tbl[*] i_tbl_clear
 }
 
 # ports of the block itself, where the unit has them

@@ -33,9 +33,9 @@ export GDS_ALLOW_EMPTY = fake.*
 # their pins, so those units get more room to route around them.
 ifneq ($(filter $(UNIT),bcr_pow4 bcr_cpe),)
 export CORE_UTILIZATION ?= 25
-# bcr_regs takes several times its own cells in hold buffers (see below).
+# The port chains and the hold buffers behind i_rst_n double the area of bcr_regs.
 else ifeq ($(UNIT),bcr_regs)
-export CORE_UTILIZATION ?= 10
+export CORE_UTILIZATION ?= 25
 # The rest of bcr_eq_fir and of bcr_eq_gj has a port for every net to its
 # filter lanes or elimination rows, so its die is sized for the pins.
 else ifeq ($(UNIT),bcr_eq_fir)
@@ -65,9 +65,9 @@ endif
 
 # In Bursa-CR every block input is held for the block's clock latency, by a
 # chain of buffers at its pin. A chain would also delay a path from the port
-# to an output in the same cycle, as from the APB inputs of bcr_regs and from
-# i_rst_n to o_m_tvalid in bcr_egress. The registers behind those ports are
-# padded one by one after the clock tree instead.
+# to an output in the same cycle, as from i_rst_n to o_pready in bcr_regs and
+# to o_m_tvalid in bcr_egress. The registers behind those ports are padded
+# one by one after the clock tree instead.
 ifeq ($(filter bcr_eq_%,$(UNIT)),)
 export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))port_chains.tcl
 export BLOCK_INPUTS = i_rst_n i_s_* i_m_tready i_p*
@@ -75,7 +75,7 @@ export PORT_CHAIN_CELL = BUFx2_ASAP7_75t_R
 export PORT_CHAIN_MARGIN = 20
 endif
 ifeq ($(UNIT),bcr_regs)
-export BLOCK_INPUTS =
+export BLOCK_INPUTS = i_p*
 endif
 ifeq ($(UNIT),bcr_egress)
 export BLOCK_INPUTS = i_m_tready

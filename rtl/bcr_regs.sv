@@ -106,7 +106,6 @@ module bcr_regs
   logic access;
   logic write;
   logic [WORD_ADDR_W-1:0] word_addr;
-  logic aligned;
   logic full_strobe;
   logic [31:0] wdata;
   logic done;
@@ -134,31 +133,48 @@ module bcr_regs
   logic [6:0] wr_m_field;
   logic [4:0] wr_l_field;
 
-  bcr_apb_front #(
-      .WORD_ADDR_W(WORD_ADDR_W)
-  ) u_front (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_psel       (i_psel),
-      .i_penable    (i_penable),
-      .i_pwrite     (i_pwrite),
-      .i_paddr      (i_paddr),
-      .i_pwdata     (i_pwdata),
-      .i_pstrb      (i_pstrb),
-      .i_pprot      (i_pprot),
-      .o_pready     (o_pready),
-      .o_prdata     (o_prdata),
-      .o_pslverr    (o_pslverr),
-      .o_access     (access),
-      .o_write      (write),
-      .o_word       (word_addr),
-      .o_aligned    (aligned),
-      .o_full_strobe(full_strobe),
-      .o_wdata      (wdata),
-      .i_done       (done),
-      .i_rdata      (rdata),
-      .i_error      (error)
-  );
+  // request of the access phase, loaded in the setup phase
+  logic pending_r;
+  logic pending_next;
+  logic capture;
+  logic tbl_req_r;
+  logic tbl_clear_r;
+  logic [WORD_ADDR_W-1:0] setup_word;
+  logic setup_strobe_bad;
+  logic setup_table;
+  logic setup_clear;
+
+  assign setup_word = i_paddr[WORD_ADDR_W+1:2];
+  assign setup_strobe_bad = i_pwrite && (i_pstrb != 4'hf);
+  assign setup_table = (setup_word >= A_TABLE) && (setup_word < A_TABLE_END) && !setup_strobe_bad;
+  assign setup_clear = i_pwrite && !setup_strobe_bad && (setup_word == A_CTRL)
+      && ((i_pwdata & ~CTRL_MASK) == '0) && i_pwdata[1];
+
+  assign capture = i_psel && (!i_penable || !pending_r);
+  assign pending_next = i_psel && !(i_penable && o_pready);
+
+  // These registers follow the bus and have no reset, so that an access held across a reset
+  // completes in the first cycle after it. A table request held across a reset also reaches
+  // bcr_solve during the reset, where a write can land only in an entry whose valid bit the
+  // reset clears.
+  always_ff @(posedge i_clk) begin
+    pending_r   <= pending_next;
+    tbl_req_r   <= pending_next && (capture ? setup_table : tbl_req_r);
+    tbl_clear_r <= pending_next && (capture ? setup_clear : tbl_clear_r);
+    if (capture) begin
+      write       <= i_pwrite;
+      word_addr   <= setup_word;
+      full_strobe <= i_pstrb == 4'hf;
+      wdata       <= i_pwdata;
+    end
+  end
+
+  assign access = pending_r;
+
+  // response
+  assign o_pready = i_rst_n && access && done;
+  assign o_pslverr = o_pready && error;
+  assign o_prdata = rdata;
 
   assign is_table = (word_addr >= A_TABLE) && (word_addr < A_TABLE_END);
   assign is_counter = (word_addr >= A_COUNTER) && (word_addr < A_COUNTER_END);
@@ -230,8 +246,8 @@ module bcr_regs
   assign error = write_error || read_error;
 
   // table access waits for the port
-  assign tbl_access = is_table && !write_error;
-  assign o_tbl_req = access && tbl_access;
+  assign tbl_access = tbl_req_r;
+  assign o_tbl_req = tbl_req_r;
   assign o_tbl.we = write;
   assign o_tbl.idx = SRC_W'(word_addr - A_TABLE);
   assign o_tbl.wdata = wdata;
@@ -334,7 +350,7 @@ module bcr_regs
   logic clear_counters;
 
   assign clear_counters = reg_write && (word_addr == A_CTRL) && wdata[0];
-  assign o_tbl_clear = reg_write && (word_addr == A_CTRL) && wdata[1];
+  assign o_tbl_clear = tbl_clear_r;
 
   // counter increments
   always_comb begin
@@ -411,9 +427,42 @@ module bcr_regs
   assign o_cfg.sync_word = sync_word_r;
 
   logic unused_ok;
-  assign unused_ok = &{1'b0, aligned};
+  assign unused_ok = &{1'b0, i_pprot, i_paddr[1:0]};
 
   // checks
+  property p_access_after_setup;
+    @(posedge i_clk) disable iff (!i_rst_n) i_psel && !i_penable |=> i_psel && i_penable;
+  endproperty
+
+  property p_pready_in_access;
+    @(posedge i_clk) o_pready |-> i_rst_n && i_psel && i_penable;
+  endproperty
+
+  property p_pslverr_with_pready;
+    @(posedge i_clk) o_pslverr |-> o_pready;
+  endproperty
+
+  property p_enable_with_select;
+    @(posedge i_clk) disable iff (!i_rst_n) i_penable |-> i_psel;
+  endproperty
+
+  property p_request_held;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_psel && i_penable && !o_pready |=> i_psel && i_penable && $stable(
+        {i_pwrite, i_paddr, i_pwdata, i_pstrb, i_pprot}
+    );
+  endproperty
+
+  property p_enable_ends;
+    @(posedge i_clk) disable iff (!i_rst_n) o_pready |=> !i_penable;
+  endproperty
+
+  property p_request_captured;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_psel && i_penable |-> access && (write == i_pwrite) && (word_addr == setup_word)
+        && (wdata == i_pwdata) && (full_strobe == (i_pstrb == 4'hf));
+  endproperty
+
   property p_tbl_req_held;
     @(posedge i_clk) disable iff (!i_rst_n) o_tbl_req && !i_tbl_ack |=> o_tbl_req && $stable(
         o_tbl
@@ -434,6 +483,20 @@ module bcr_regs
         && (int'(cpe_l_r) >= L_MIN) && (int'(cpe_l_r) <= L_MAX);
   endproperty
 
+  a_access_after_setup :
+  assert property (p_access_after_setup);
+  a_pready_in_access :
+  assert property (p_pready_in_access);
+  a_pslverr_with_pready :
+  assert property (p_pslverr_with_pready);
+  a_enable_with_select :
+  assert property (p_enable_with_select);
+  a_request_held :
+  assert property (p_request_held);
+  a_enable_ends :
+  assert property (p_enable_ends);
+  a_request_captured :
+  assert property (p_request_captured);
   a_tbl_req_held :
   assert property (p_tbl_req_held);
   a_ack_needs_req :

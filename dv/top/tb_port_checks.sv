@@ -17,6 +17,7 @@ module tb_port_checks
   logic last_valid;
   logic stalled;
   logic access;
+  logic table_access;
   logic not_estimated;
 
   assign out_user = tuser_out_raw_t'(o_m_tuser[RAW_W-1:0]);
@@ -27,6 +28,7 @@ module tb_port_checks
   assign last_valid = o_m_tvalid && o_m_tlast;
   assign stalled = o_m_tvalid && !i_m_tready;
   assign access = i_psel && i_penable;
+  assign table_access = (i_paddr[11:10] == 2'b01) && !(i_pwrite && (i_pstrb != 4'hf));
   assign not_estimated = out_res.reason == FB_SHORT || out_res.reason == FB_BUSY;
 
   // index of the coming rising edge, stepped between edges so that every region agrees
@@ -74,6 +76,15 @@ module tb_port_checks
   a_known_response :
   assert property (access && o_pready |-> !$isunknown({o_prdata, o_pslverr}))
   else fail("o_prdata or o_pslverr unknown at the end of an access");
+
+  // wait states
+  a_no_wait :
+  assert property (access && !table_access |-> o_pready)
+  else fail($sformatf("o_pready low in an access to 0x%03h, which may not wait", i_paddr));
+
+  a_table_wait :
+  assert property (i_psel && !i_penable && table_access |=> !o_pready)
+  else fail($sformatf("source table access to 0x%03h without its wait state", i_paddr));
 
   // stream handshake
   a_hold_tvalid :
