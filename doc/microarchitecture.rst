@@ -404,10 +404,10 @@ block inputs ask for more delay at BC than the assembled block needs.
      - 56.1
      - 151.1
    * - bcr_regs
-     - 86.5
-     - 119.1
-     - 51.5
-     - 69.8
+     - 71.6
+     - 94.5
+     - 42.5
+     - 55.8
    * - bcr_egress
      - 217.1
      - 526.9
