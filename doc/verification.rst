@@ -82,6 +82,24 @@ reads in the team simulator, and copies of the header with one address, shift,
 reset value or record field changed, one macro removed or one added each
 failed ``make header``.
 
+``unit/regs`` drives bcr_regs alone, with a source table that acknowledges a
+request a cycle after it at the earliest, as bcr_solve does, and after up to
+three busy cycles more. Each round writes and reads back a read-write
+register, reads ID, writes and reads back a source table entry, or writes the
+table with partial strobes and then CTRL. About half of the rounds hold their
+first access across a reset of three cycles, entered from the setup phase or
+from an access cycle, or set it up in the last cycle of a reset. A register
+access must complete in its first access cycle with ``i_rst_n`` high, a table
+access must wait at least one cycle and a refused table write none, and the
+values read back are compared with the testbench's own copy of the
+registers, which a reset returns to the values of the interface
+specification. ``o_tbl_clear`` may rise out of reset only with a completed
+write of CTRL bit 1. The top-level port checks hold every access of the
+top-level tests to the same wait states. A copy of the RTL whose request
+registers were reset failed both ``unit/regs`` tests in the team simulator,
+with accesses that waited a cycle after a reset, and the RTL of release 1.0,
+whose response follows the APB inputs in the access phase, passed them.
+
 Estimator testbench
 -------------------
 

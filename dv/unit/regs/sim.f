@@ -1,0 +1,4 @@
++incdir+dv/unit
+rtl/bcr_pkg.sv
+rtl/bcr_regs.sv
+dv/unit/regs/tb.sv
