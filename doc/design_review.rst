@@ -236,6 +236,9 @@ blocks.
      - The shared modules bcr_burst_front, bcr_apb_front and
        bcr_build_checks, used by both blocks, with every port cycle of both
        blocks unchanged. bcr_apb_front carries the APB protocol assertions.
+       bcr_regs has since left bcr_apb_front, because it loads each request
+       in the setup phase for its layout, and carries the same assertions
+       itself.
      - every top, eq/top and chain test, unit/ingress/directed,
        eq/unit/ingress/random_1, eq/unit/regs/all
    * - EQ-DR-06

@@ -232,8 +232,7 @@ bcr_eq_regs
 ^^^^^^^^^^^
 
 The access decode and the PREADY and PSLVERR logic are the shared
-``bcr_apb_front``, as in Bursa-CR's bcr_regs, which also holds the APB
-protocol assertions. Writes to the configuration and
+``bcr_apb_front``, which also holds the APB protocol assertions. Writes to the configuration and
 the training memory pass through one pipeline register, so bcr_eq_ingress,
 which samples them in the cycle after a first beat, sees exactly the writes
 that completed before that beat. A TBL_CMD write holds ``o_pready`` low until
