@@ -38,6 +38,8 @@ module bcr_eq_cov
   localparam int CORR_W = max2(R_W, P_W);
   localparam int R_STORED = (R_SWEEPS - 1) * CORR_PAR;
   localparam int P_STORED = (P_SWEEPS - 1) * CORR_PAR;
+  localparam int SELECT_LANES = 8;
+  localparam int SELECT_COPIES = ceil_div(LANES, SELECT_LANES);
 
   typedef enum logic [1:0] {
     IDLE = 2'd0,
@@ -234,7 +236,11 @@ module bcr_eq_cov
   rd_tag_t s2_tag_r;
   tribs_t  s2_data_r;
   tribs_t  s3_data_r;
-  select_t select_r   [CORR_PAR];
+
+  // A slot's operand selects reach every bit of its 64 operands. Each group of lanes has its own
+  // copy, kept apart in synthesis, so that the copy is placed among its loads.
+  (* keep *)
+  select_t [SELECT_COPIES-1:0] select_r[CORR_PAR];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -253,10 +259,12 @@ module bcr_eq_cov
     s2_data_r <= s1_data_r;
     s3_data_r <= s2_data_r;
     for (int slot = 0; slot < CORR_PAR; slot++) begin
-      if (s1_tag_r.kind == SWEEP_P) begin
-        select_r[slot] <= p_select(int'(s1_tag_r.sweep) * CORR_PAR + slot);
-      end else begin
-        select_r[slot] <= r_select(int'(s1_tag_r.sweep) * CORR_PAR + slot);
+      for (int copy = 0; copy < SELECT_COPIES; copy++) begin
+        if (s1_tag_r.kind == SWEEP_P) begin
+          select_r[slot][copy] <= p_select(int'(s1_tag_r.sweep) * CORR_PAR + slot);
+        end else begin
+          select_r[slot][copy] <= r_select(int'(s1_tag_r.sweep) * CORR_PAR + slot);
+        end
       end
     end
   end
@@ -293,19 +301,21 @@ module bcr_eq_cov
 
     always_comb begin
       for (int lane = 0; lane < LANES; lane++) begin
+        select_t select;
+        select       = select_r[slot][lane/SELECT_LANES];
         mcand[lane]  = '0;
         mplier[lane] = '0;
         for (int trib = 0; trib < TRIBS; trib++) begin
           for (int shift = 0; shift < SHIFTS; shift++) begin
-            if (select_r[slot].shifted[trib][shift]) begin
+            if (select.shifted[trib][shift]) begin
               mcand[lane] |= window[trib][lane+shift];
             end
           end
-          if (select_r[slot].plain[trib]) begin
+          if (select.plain[trib]) begin
             mplier[lane] |= s2_data_r[trib][lane];
           end
         end
-        if (select_r[slot].plain[TRIBS]) begin
+        if (select.plain[TRIBS]) begin
           mplier[lane] |= target[slot%TRIBS][lane];
         end
       end
