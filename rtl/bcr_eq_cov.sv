@@ -90,6 +90,16 @@ module bcr_eq_cov
     return select;
   endfunction
 
+  // selects that a slot's register can ever hold, over every tag
+  function automatic select_t slot_reach(input int slot);
+    select_t reach;
+    reach = '0;
+    for (int sweep = 0; sweep < 2 ** SWEEP_W; sweep++) begin
+      reach |= r_select(sweep * CORR_PAR + slot) | p_select(sweep * CORR_PAR + slot);
+    end
+    return reach;
+  endfunction
+
   function automatic tribs_t split(input beat_t beat);
     tribs_t tribs;
     for (int lane = 0; lane < LANES; lane++) begin
@@ -296,13 +306,16 @@ module bcr_eq_cov
   assign add = s2_valid_r;
 
   for (genvar slot = 0; slot < CORR_PAR; slot++) begin : g_slot
+    // The copies keep the select bits that no tag sets, which the mask leaves without loads.
+    localparam select_t REACH = slot_reach(slot);
+
     sym_t [LANES-1:0] mcand;
     sym_t [LANES-1:0] mplier;
 
     always_comb begin
       for (int lane = 0; lane < LANES; lane++) begin
         select_t select;
-        select       = select_r[slot][lane/SELECT_LANES];
+        select       = select_r[slot][lane/SELECT_LANES] & REACH;
         mcand[lane]  = '0;
         mplier[lane] = '0;
         for (int trib = 0; trib < TRIBS; trib++) begin
