@@ -42,6 +42,11 @@ else ifeq ($(UNIT),bcr_eq_fir)
 export CORE_UTILIZATION ?= 9
 else ifeq ($(UNIT),bcr_eq_gj)
 export CORE_UTILIZATION ?= 8
+# Every slot of bcr_eq_cov takes the whole window of the centre beat, and at
+# 40% and a placement density of 0.6 global routing found it congested.
+else ifeq ($(UNIT),bcr_eq_cov)
+export CORE_UTILIZATION ?= 35
+export PLACE_DENSITY ?= 0.50
 else
 export CORE_UTILIZATION ?= 40
 endif
@@ -103,6 +108,12 @@ endif
 # above 1.9 ps short at BC. It repairs to 5 ps, as the macros do.
 ifeq ($(UNIT),bcr_eq_ingress)
 export HOLD_SLACK_MARGIN = 5
+endif
+
+# Global placement left result registers of bcr_eq_cov far from their pins,
+# so they are moved beside them before detailed placement.
+ifeq ($(UNIT),bcr_eq_cov)
+export POST_GLOBAL_PLACE_TCL = $(dir $(DESIGN_CONFIG))output_registers.tcl
 endif
 
 export POST_FINAL_REPORT_TCL = $(UNIT_REPORT_TCL)
