@@ -110,6 +110,13 @@ ifeq ($(UNIT),bcr_eq_ingress)
 export HOLD_SLACK_MARGIN = 5
 endif
 
+# The output registers of bcr_eq_cov lie at the die edge, later on the clock
+# tree than the stores that load them, and a repair to a margin of zero left
+# 2.1 ps short at BC after routing.
+ifeq ($(UNIT),bcr_eq_cov)
+export HOLD_SLACK_MARGIN = 10
+endif
+
 # Global placement left result registers of bcr_eq_cov far from their pins,
 # so they are moved beside them before detailed placement.
 ifeq ($(UNIT),bcr_eq_cov)
