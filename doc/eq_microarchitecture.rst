@@ -149,6 +149,10 @@ The engine has 16 correlation slots of LANES radix-4 Booth products each,
 reduced in three stages with the shared tree and accumulator of Bursa-CR's
 correlator, and a separate tree of 2 LANES squares for E_t. Each slot selects
 its operands from the current beat and the beats before and after it. The
+select of a slot is registered once for every group of eight lanes, with the
+same value in the same cycle, and the copies are kept apart in synthesis so
+that each is placed among its loads. A slot uses only the select bits that
+some sweep can set for it, and the others have no loads. The
 target of each beat comes from ``bcr_nco_phase`` and one ``bcr_nco_lut`` per
 lane, four cycles after its read, in time for the multiply stage. The reads of
 a job start in its start cycle, and the P sweeps start in the cycle in which
