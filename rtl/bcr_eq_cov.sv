@@ -247,7 +247,7 @@ module bcr_eq_cov
   tribs_t  s2_data_r;
   tribs_t  s3_data_r;
 
-  // A slot's operand selects reach every bit of its 64 operands. Each group of lanes has its own
+  // A slot's operand selects reach every bit of its operands. Each group of lanes has its own
   // copy, kept apart in synthesis, so that the copy is placed among its loads.
   (* keep *)
   select_t [SELECT_COPIES-1:0] select_r[CORR_PAR];
