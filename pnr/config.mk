@@ -42,6 +42,11 @@ else ifeq ($(UNIT),bcr_eq_fir)
 export CORE_UTILIZATION ?= 9
 else ifeq ($(UNIT),bcr_eq_gj)
 export CORE_UTILIZATION ?= 8
+# Every slot of bcr_eq_cov takes the whole window of the centre beat, and at
+# 40% and a placement density of 0.6 global routing found it congested.
+else ifeq ($(UNIT),bcr_eq_cov)
+export CORE_UTILIZATION ?= 35
+export PLACE_DENSITY ?= 0.50
 else
 export CORE_UTILIZATION ?= 40
 endif
@@ -102,6 +107,19 @@ export HOLD_SLACK_MARGIN = 10
 export MACRO_HOLD_MARGIN = 10
 export PRE_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))macro_hold.tcl
 export POST_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))macro_hold_off.tcl
+endif
+
+# The output registers of bcr_eq_cov lie at the die edge, later on the clock
+# tree than the stores that load them, and a repair to a margin of zero left
+# 2.1 ps short at BC after routing.
+ifeq ($(UNIT),bcr_eq_cov)
+export HOLD_SLACK_MARGIN = 10
+endif
+
+# Global placement left result registers of bcr_eq_cov far from their pins,
+# so they are moved beside them before detailed placement.
+ifeq ($(UNIT),bcr_eq_cov)
+export POST_GLOBAL_PLACE_TCL = $(dir $(DESIGN_CONFIG))output_registers.tcl
 endif
 
 export POST_FINAL_REPORT_TCL = $(UNIT_REPORT_TCL)
