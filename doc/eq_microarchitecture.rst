@@ -166,13 +166,15 @@ past each bound, the bound of P taken with w at the bound of bcr_eq_foe.
 bcr_eq_gj
 ^^^^^^^^^
 
-The correlations are registered, the diagonal load is added and the global
-shift sh0 is found, and the pivot loop starts in the third cycle. The matrix
+The correlations are registered. In the next cycle the diagonal load is
+added and the global shift sh0 is found and registered beside A0, and in the
+third A0 is shifted into the store and the pivot loop starts. The matrix
 is kept in place, DIM x DIM plus one diagonal entry per row, and turned by one
 row and one column at each pivot so that the pivot always sits at (0, 0) and
 no wide multiplexer is needed. A pivot takes three cycles: the two products of
-every entry, taken in halves of the shared factor, then the subtract with the
-row's magnitude OR, then the leading-sign shift and the write back. The pivot
+every entry, taken in halves of the shared factor, then the subtract, the
+row's magnitude OR and the leading-sign shift into the row's output register,
+then the write back into the store. The pivot
 and each row's pivot-column entry have eight copies to cut the multiplier
 fan-out. The reciprocals of the final pivots come from a 256-entry seed
 table, one Newton step and a remainder check that makes the result the exact
@@ -283,10 +285,11 @@ laid out once.
      - bcr_eq_fir
      - 64, one for each lane
 
-bcr_eq_gj_row does not fit these budgets. A row multiplies its operands in
-the cycle in which they leave the kept copies and the store of bcr_eq_gj, and
-its output is shifted in the cycle that writes it back into the store, so
-both of its boundaries lie inside paths of nearly a full period.
+An elimination row (bcr_eq_gj_row) takes its operands from the store and the
+kept copies of bcr_eq_gj, which are registers, and its shifted row leaves
+from the row's own output register. The rest of bcr_eq_gj writes that row
+into its store in the next cycle. The ports between a row and the rest take
+the unit budgets above.
 
 Three paths cross a unit without a register, and their ports get the
 figures of a path through a unit. The start of the taps crosses bcr_eq_solve,
