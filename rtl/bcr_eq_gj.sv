@@ -15,8 +15,6 @@ module bcr_eq_gj
   localparam int A0_MAG_W = A0_W - 1;
   localparam int PIVOT_W = $clog2(DIM);
   localparam int LAT_W = $clog2(GJ_LAT + 2);
-  localparam int DIGITS = (GJ_W + 1) / 2;
-  localparam int CODE_W = 3 * DIGITS;
 
   // The right half starts at 2^(GJ_W-2) on its diagonal, as the reference model does, so that
   // the inverse keeps its precision through the first pivots. The tap shift takes it back.
@@ -42,20 +40,6 @@ module bcr_eq_gj
       end
     end
     return 0;
-  endfunction
-
-  // radix-4 Booth digits of a factor, each {negative, two, one}
-  function automatic logic [CODE_W-1:0] booth_code(input gj_m_t factor);
-    logic [2*DIGITS:0] wide;
-    logic [CODE_W-1:0] code;
-    wide = {(2 * DIGITS)'(factor), 1'b0};
-    for (int j = 0; j < DIGITS; j++) begin
-      code[3*j]   = wide[2*j+1] ^ wide[2*j];
-      code[3*j+1] = (wide[2*j+2] && !wide[2*j+1] && !wide[2*j]) ||
-          (!wide[2*j+2] && wide[2*j+1] && wide[2*j]);
-      code[3*j+2] = wide[2*j+2] && !(wide[2*j+1] && wide[2*j]);
-    end
-    return code;
   endfunction
 
   // entry of A0 at (a K + n, b K + n2)
@@ -182,9 +166,7 @@ module bcr_eq_gj
 
   // The pivot, the pivot row and the pivot-column entry of each row drive every lane, so each
   // is kept in COPIES registers beside the store, loaded with the same value and kept apart in
-  // synthesis, to cut the fan-out. The pivot and the pivot-column entries are kept as the Booth
-  // digits that the row multipliers take, formed here in the write-back cycle, which has time to
-  // spare, rather than in the row's product cycle.
+  // synthesis, to cut the fan-out.
   localparam int COPIES = 8;
 
   // working matrix, stored in place and turned by one row and one column at every pivot so that
@@ -194,9 +176,9 @@ module bcr_eq_gj
   gj_m_t [DIM:0] row_out[DIM];
   gj_m_t [DIM:0] pivot_row;
   (* keep *)
-  logic [COPIES-1:0][CODE_W-1:0] pivot_copy_r;
+  gj_m_t [COPIES-1:0] pivot_copy_r;
   (* keep *)
-  logic [COPIES-1:0][CODE_W-1:0] col_copy_r[DIM];
+  gj_m_t [COPIES-1:0] col_copy_r[DIM];
   (* keep *)
   gj_m_t [DIM:0] pivot_row_copy_r[COPIES];
   logic mul_en;
@@ -233,9 +215,9 @@ module bcr_eq_gj
           mat_r[row][col] <= a0_scaled[a0_index(row, col)];
         end
         aside_r[row] <= gj_m_t'(1 << ONE_SHIFT);
-        col_copy_r[row] <= {COPIES{booth_code(a0_scaled[a0_index(row, 0)])}};
+        col_copy_r[row] <= {COPIES{a0_scaled[a0_index(row, 0)]}};
       end
-      pivot_copy_r <= {COPIES{booth_code(a0_scaled[a0_index(0, 0)])}};
+      pivot_copy_r <= {COPIES{a0_scaled[a0_index(0, 0)]}};
       for (int copy = 0; copy < COPIES; copy++) begin
         for (int col = 0; col < DIM; col++) begin
           pivot_row_copy_r[copy][col] <= a0_scaled[a0_index(0, col)];
@@ -249,10 +231,10 @@ module bcr_eq_gj
         end
         mat_r[row-1][DIM-1] <= row_out[row][0];
         aside_r[row-1]      <= row_out[row][DIM];
-        col_copy_r[row-1]   <= {COPIES{booth_code(row_out[row][1])}};
+        col_copy_r[row-1]   <= {COPIES{row_out[row][1]}};
       end
-      col_copy_r[DIM-1] <= {COPIES{booth_code(mat_r[0][1])}};
-      pivot_copy_r      <= {COPIES{booth_code(row_out[1][1])}};
+      col_copy_r[DIM-1] <= {COPIES{mat_r[0][1]}};
+      pivot_copy_r      <= {COPIES{row_out[1][1]}};
       for (int copy = 0; copy < COPIES; copy++) begin
         for (int col = 1; col < DIM; col++) begin
           pivot_row_copy_r[copy][col-1] <= row_out[1][col];

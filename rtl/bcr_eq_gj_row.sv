@@ -4,25 +4,23 @@ module bcr_eq_gj_row
 #(
     parameter int COPIES = 4
 ) (
-    input  logic                                         i_clk,
-    input  logic                                         i_rst_n,
-    input  logic                                         i_mul_en,
-    input  logic                                         i_sub_en,
-    input  logic  [3*((GJ_W+1)/2)-1:0]                   i_pivot,
-    input  logic  [      COPIES-1:0][3*((GJ_W+1)/2)-1:0] i_col,
-    input  gj_m_t [             DIM:0]                   i_pivot_row,
-    input  gj_m_t [             DIM:0]                   i_row,
-    output gj_m_t [             DIM:0]                   o_row
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_mul_en,
+    input  logic                   i_sub_en,
+    input  gj_m_t                  i_pivot,
+    input  gj_m_t     [COPIES-1:0] i_col,
+    input  gj_m_t     [DIM:0]      i_pivot_row,
+    input  gj_m_t     [DIM:0]      i_row,
+    output gj_m_t     [DIM:0]      o_row
 );
 
   typedef logic signed [GJ_PROD_W-1:0] prod_t;
 
   localparam int DIFF_MAG_W = GJ_PROD_W - 1;
-  localparam int DIGITS = (GJ_W + 1) / 2;
-  localparam int CODE_W = 3 * DIGITS;
-  localparam int LOW_DIGITS = (DIGITS + 1) / 2;
-  localparam int LOW_W = 2 * LOW_DIGITS;
-  localparam int PART_W = GJ_W + LOW_W + 1;
+  localparam int LOW_W = GJ_W / 2;
+  localparam int HIGH_W = GJ_W - LOW_W;
+  localparam int PART_W = GJ_W + HIGH_W + 1;
 
   typedef logic signed [PART_W-1:0] part_t;
 
@@ -40,34 +38,14 @@ module bcr_eq_gj_row
     return length;
   endfunction
 
-  // The pivot and the pivot-column entries arrive as radix-4 Booth digits, which bcr_eq_gj
-  // forms before its copies. The two products are taken in halves of those digits, so that
-  // each cycle holds half of the partial products and the full carry-propagate add falls in the
-  // next stage.
-  function automatic logic [CODE_W-1:0] booth_code(input gj_m_t factor);
-    logic [2*DIGITS:0] wide;
-    logic [CODE_W-1:0] code;
-    wide = {(2 * DIGITS)'(factor), 1'b0};
-    for (int j = 0; j < DIGITS; j++) begin
-      code[3*j]   = wide[2*j+1] ^ wide[2*j];
-      code[3*j+1] = (wide[2*j+2] && !wide[2*j+1] && !wide[2*j]) ||
-          (!wide[2*j+2] && wide[2*j+1] && wide[2*j]);
-      code[3*j+2] = wide[2*j+2] && !(wide[2*j+1] && wide[2*j]);
-    end
-    return code;
+  // The two products are taken in halves of the shared factor, so that each cycle holds a
+  // GJ_W x GJ_W/2 multiply and the full carry-propagate add falls in the next stage.
+  function automatic part_t low_part(input logic [LOW_W-1:0] low, input gj_m_t value);
+    return part_t'(signed'({1'b0, low})) * part_t'(value);
   endfunction
 
-  // digits first to last of a code, times value, each digit {negative, two, one}
-  function automatic part_t digit_part(input logic [CODE_W-1:0] code, input int first,
-                                       input int last, input gj_m_t value);
-    part_t sum;
-    part_t magnitude;
-    sum = '0;
-    for (int j = first; j <= last; j++) begin
-      magnitude = code[3*j] ? part_t'(value) : (code[3*j+1] ? part_t'(value) <<< 1 : '0);
-      sum += (code[3*j+2] ? -magnitude : magnitude) <<< (2 * (j - first));
-    end
-    return sum;
+  function automatic part_t high_part(input logic signed [HIGH_W-1:0] high, input gj_m_t value);
+    return part_t'(high) * part_t'(value);
   endfunction
 
   // lanes served by each copy of the row's pivot-column entry
@@ -99,10 +77,10 @@ module bcr_eq_gj_row
   always_ff @(posedge i_clk) begin
     if (i_mul_en) begin
       for (int l = 0; l <= DIM; l++) begin
-        a_low_r[l]  <= digit_part(i_pivot, 0, LOW_DIGITS - 1, a_operand[l]);
-        a_high_r[l] <= digit_part(i_pivot, LOW_DIGITS, DIGITS - 1, a_operand[l]);
-        b_low_r[l]  <= digit_part(i_col[copy_of(l)], 0, LOW_DIGITS - 1, b_operand[l]);
-        b_high_r[l] <= digit_part(i_col[copy_of(l)], LOW_DIGITS, DIGITS - 1, b_operand[l]);
+        a_low_r[l]  <= low_part(i_pivot[LOW_W-1:0], a_operand[l]);
+        a_high_r[l] <= high_part(i_pivot[GJ_W-1:LOW_W], a_operand[l]);
+        b_low_r[l]  <= low_part(i_col[copy_of(l)][LOW_W-1:0], b_operand[l]);
+        b_high_r[l] <= high_part(i_col[copy_of(l)][GJ_W-1:LOW_W], b_operand[l]);
       end
     end
   end
@@ -172,7 +150,7 @@ module bcr_eq_gj_row
   end
 
   property p_col_copies;
-    @(posedge i_clk) disable iff (!i_rst_n) i_mul_en |-> i_col == {COPIES{booth_code(i_row[0])}};
+    @(posedge i_clk) disable iff (!i_rst_n) i_mul_en |-> i_col == {COPIES{i_row[0]}};
   endproperty
 
   property p_product_headroom;
