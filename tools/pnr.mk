@@ -1,4 +1,4 @@
-# unit by unit layout of both blocks, settings in pnr/units.mk, pnr/config.mk and
+# unit by unit layout of the three blocks, settings in pnr/units.mk, pnr/config.mk and
 # the unit constraints in pnr/
 
 include pnr/units.mk
@@ -9,18 +9,25 @@ PNR_OUT ?= build/pnr
 BUILD ?=
 
 # the block of a unit, its builds and its constraints
-PNR_BLOCK = $(if $(filter bcr_eq_%,$(UNIT)),eq,cr)
-PNR_BLOCK_BUILDS = $(if $(filter eq,$(PNR_BLOCK)),$(EQ_BUILDS),$(BUILDS))
-PNR_DEFAULT_BUILD = $(if $(filter eq,$(PNR_BLOCK)),\
-	$(if $(filter $(UNIT),$(PNR_EQ_L16_UNITS)),eq_l16,eq),\
-	$(if $(filter $(UNIT),$(PNR_L16_UNITS)),l16,prod))
+PNR_BLOCK = $(if $(filter bcr_eq_%,$(UNIT)),eq,$(if $(filter bcr_tr_%,$(UNIT)),tr,cr))
+PNR_BUILDS_cr = $(BUILDS)
+PNR_BUILDS_eq = $(EQ_BUILDS)
+PNR_BUILDS_tr = $(TR_BUILDS)
+PNR_DEFAULT_BUILD_cr = $(if $(filter $(UNIT),$(PNR_L16_UNITS)),l16,prod)
+PNR_DEFAULT_BUILD_eq = $(if $(filter $(UNIT),$(PNR_EQ_L16_UNITS)),eq_l16,eq)
+PNR_DEFAULT_BUILD_tr = $(if $(filter $(UNIT),$(PNR_TR_L16_UNITS)),tr_l16,tr)
+PNR_SDC_cr = bcr_unit.sdc
+PNR_SDC_eq = bcr_eq_unit.sdc
+PNR_SDC_tr = bcr_tr_unit.sdc
+PNR_BLOCK_BUILDS = $(PNR_BUILDS_$(PNR_BLOCK))
+PNR_DEFAULT_BUILD = $(PNR_DEFAULT_BUILD_$(PNR_BLOCK))
 PNR_BUILD = $(strip $(or $(filter $(BUILD),$(PNR_BLOCK_BUILDS)),$(PNR_DEFAULT_BUILD)))
-PNR_SDC_NAME = $(if $(filter eq,$(PNR_BLOCK)),bcr_eq_unit.sdc,bcr_unit.sdc)
+PNR_SDC_NAME = $(PNR_SDC_$(PNR_BLOCK))
 PNR_BOXES = $(PNR_BOXES_$(UNIT))
 PNR_PARAMS = $(PNR_PARAMS_$(UNIT))
 
 PNR_FILES = $(FILES_$(PNR_BUILD))
-PNR_DIR = $(CURDIR)/$(PNR_OUT)/$(PNR_BUILD)/$(UNIT)
+PNR_DIR = $(abspath $(PNR_OUT))/$(PNR_BUILD)/$(UNIT)
 PNR_SYNTH = $(PNR_DIR)/synth
 PNR_FLOW = $(PNR_DIR)/flow
 PNR_EQUIV = $(PNR_DIR)/eq
@@ -38,19 +45,19 @@ PNR_FLOW_VARS = DESIGN_CONFIG=$(CURDIR)/pnr/config.mk UNIT=$(UNIT) \
 	UNIT_REPORT_TCL=$(CURDIR)/pnr/corner_report.tcl \
 	OPENROAD_EXE=$$(command -v laypnr)
 
-.PHONY: pnr pnr-cr pnr-eq pnr-unit pnr-synth pnr-cut pnr-layout pnr-check pnr-equiv
+.PHONY: pnr pnr-cr pnr-eq pnr-tr pnr-unit pnr-synth pnr-cut pnr-layout pnr-check pnr-equiv
 
 # every unit runs before the target fails
 pnr:
 ifeq ($(UNIT),)
-	@status=0; for unit in $(PNR_CR_UNITS) $(PNR_EQ_UNITS); do \
+	@status=0; for unit in $(PNR_CR_UNITS) $(PNR_EQ_UNITS) $(PNR_TR_UNITS); do \
 		$(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; \
 	done; exit $$status
 else
 	@$(MAKE) --no-print-directory pnr-unit UNIT=$(UNIT)
 endif
 
-pnr-cr pnr-eq: pnr-%:
+pnr-cr pnr-eq pnr-tr: pnr-%:
 	@status=0; for unit in $(PNR_$(shell echo $* | tr a-z A-Z)_UNITS); do \
 		$(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; \
 	done; exit $$status
