@@ -330,6 +330,88 @@ window and one that completes in ``cyc(FB)`` or later does not. Counters and
 STATUS take ``i_events`` in the cycle it is high, and STATUS and IRQ_EN
 writes act at the end of the access phase.
 
+Unit boundary timing
+--------------------
+
+Every unit is laid out on its own, and so are the sub-modules named below,
+so each of their ports has a timing budget. Times are measured from the clock
+edge at the registers, because all units hang on one balanced clock tree. The
+figures are those of Bursa-CR and Bursa-EQ.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - maximum (ps)
+     - minimum (ps)
+   * - unit output, valid after the edge
+     - 417
+     - 30
+   * - unit input, arrival after the edge
+     - 417
+     - 30
+   * - output on a path through the unit, valid after the edge
+     - 834
+     - 30
+   * - input on a path through the unit, arrival after the edge
+     - 834
+     - 30
+
+The interpolator and the detector are split along their sub-modules. A
+sub-module that is laid out apart is left out of the unit that holds it, and
+every net between the two becomes a port of each. These ports take the
+budgets above like any unit port. Every instance of such a sub-module takes
+the same parameters, so it is laid out once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - sub-module
+     - held in
+     - instances
+   * - bcr_tr_interp_lane
+     - bcr_tr_interp
+     - 64, one for each lane
+   * - bcr_tr_detect_square
+     - bcr_tr_detect
+     - 128, one for each candidate of a beat
+   * - bcr_tr_detect_sum
+     - bcr_tr_detect, inside bcr_tr_detect_corr
+     - 256, the real and the imaginary part of each candidate
+
+Two groups of paths cross a unit without a register, and their ports get the
+figures of a path through a unit. The interpolator pops both queues of
+bcr_tr_timing in the cycle in which the delayed beat's index meets
+``first_out`` of the head descriptor, and its valid, beat and side outputs
+are forced to zero by ``i_rst_n`` in the same cycle, on their way into the
+output registers of bcr_tr_egress.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - outputs
+     - from inputs
+     - receiving unit
+   * - bcr_tr_interp
+     - ``o_desc_pop``, ``o_phase_pop``
+     - ``i_dl_valid``, ``i_dl_idx``, ``i_desc_valid`` and ``i_desc``
+     - bcr_tr_timing (``i_desc_pop``, ``i_phase_pop``)
+   * - bcr_tr_interp
+     - ``o_valid``, ``o_beat``, ``o_side``
+     - ``i_rst_n``
+     - bcr_tr_egress (``i_valid``, ``i_beat``, ``i_side``)
+
+The time read through APB (``i_now`` to ``o_prdata`` in bcr_tr_regs) also
+crosses a unit, but it ends at a port of the block, which keeps its own
+figures.
+
+Ports that are also ports of the block (the input stream and the grants in
+bcr_tr_ingress, the output stream and the records in bcr_tr_egress, the APB
+port and ``o_irq`` in bcr_tr_regs, and ``i_rst_n`` everywhere) keep the port
+timing of the interface specification and are timed from the clock edge at
+``i_clk``.
+
 Memories
 --------
 

@@ -22,7 +22,7 @@ export MACRO_PLACE_HALO = 2 2
 # track crossed them, against the macros' own rails. The macros are moved off
 # those tracks after placement and keep the wider halo that their layout was
 # measured with.
-ifneq ($(filter $(UNIT),bcr_ingress bcr_eq_ingress),)
+ifneq ($(filter $(UNIT),bcr_ingress bcr_eq_ingress bcr_tr_ingress),)
 export MACRO_PLACE_HALO = 6 6
 export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_pins.tcl
 endif
@@ -42,6 +42,17 @@ else ifeq ($(UNIT),bcr_eq_fir)
 export CORE_UTILIZATION ?= 9
 else ifeq ($(UNIT),bcr_eq_gj)
 export CORE_UTILIZATION ?= 8
+# The rest of bcr_tr_interp has about 17,000 pins, 8,900 of them to its lanes,
+# and bcr_tr_egress 5,500 for about 1,300 um2 of cells, so both dies are
+# sized to leave about a quarter of the edge tracks free.
+else ifeq ($(UNIT),bcr_tr_interp)
+export CORE_UTILIZATION ?= 30
+else ifeq ($(UNIT),bcr_tr_egress)
+export CORE_UTILIZATION ?= 15
+# bcr_tr_ingress has 15,649 pins at every second track (below) for about
+# 22,100 um2 of cells and macros.
+else ifeq ($(UNIT),bcr_tr_ingress)
+export CORE_UTILIZATION ?= 10
 else
 export CORE_UTILIZATION ?= 40
 endif
@@ -52,7 +63,7 @@ export PLACE_DENSITY ?= 0.60
 # The units pass whole beats between them, so pins take every track. The die
 # of bcr_ingress has room for its pins at the usual spacing, and pins on every
 # track there left spacing faults at the die edge.
-ifeq ($(filter $(UNIT),bcr_ingress bcr_eq_ingress),)
+ifeq ($(filter $(UNIT),bcr_ingress bcr_eq_ingress bcr_tr_ingress),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
@@ -67,8 +78,9 @@ endif
 # chain of buffers at its pin. A chain would also delay a path from the port
 # to an output in the same cycle, as from the APB inputs of bcr_regs and from
 # i_rst_n to o_m_tvalid in bcr_egress. The registers behind those ports are
-# padded one by one after the clock tree instead.
-ifeq ($(filter bcr_eq_%,$(UNIT)),)
+# padded one by one after the clock tree instead. Bursa-EQ and Bursa-TR time
+# their block ports from i_clk and take no chains.
+ifeq ($(filter bcr_eq_% bcr_tr_%,$(UNIT)),)
 export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))port_chains.tcl
 export BLOCK_INPUTS = i_rst_n i_s_* i_m_tready i_p*
 export PORT_CHAIN_CELL = BUFx2_ASAP7_75t_R
@@ -87,7 +99,7 @@ export HOLD_REPAIR_PASSES = 5
 endif
 
 # hold repair of the block's input stream
-ifneq ($(filter $(UNIT),bcr_ingress bcr_eq_ingress),)
+ifneq ($(filter $(UNIT),bcr_ingress bcr_eq_ingress bcr_tr_ingress),)
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))input_hold.tcl
 endif
 
@@ -96,6 +108,13 @@ endif
 # BC after routing. Paths into its macros are repaired to 5 ps.
 ifeq ($(UNIT),bcr_eq_ingress)
 export MACRO_HOLD_MARGIN = 5
+endif
+
+# bcr_tr_ingress writes its delay-line macros from the input beat register in
+# the same way, so it repairs hold to the margins of bcr_eq_ingress.
+ifeq ($(UNIT),bcr_tr_ingress)
+export MACRO_HOLD_MARGIN = 5
+export HOLD_SLACK_MARGIN = 5
 endif
 
 # The repair after global routing of bcr_eq_ingress found about 1,500 hold
