@@ -214,7 +214,11 @@ beats. Each cycle it registers the input beat, forms the products of the
 beat registered in the cycle before and Z and e from the products of the
 beat before that. The 2 LANES candidates of the beat TR_LOOKAHEAD beats back
 are adder trees over the weights of the captured pattern: each term of C is a
-sum or difference of Re Z and Im Z with factors 0, 1 or 2. The metrics P of
+sum or difference of Re Z and Im Z with factors 0, 1 or 2. The sum and the
+difference of Re Z and Im Z are formed with Z and held with it, and each
+candidate (bcr_tr_detect_cand) selects and negates the forms of its own
+samples (2 Re Z, 2 Im Z, Re Z + Im Z or Re Z - Im Z) by the weights, sums them
+in its two trees and squares the sums into its metric. The metrics P of
 a beat's candidates, with the last of the previous beat and the first of the
 next, feed a running peak that is reset at the window's first candidate. The
 threshold product and the fine position's division run once, after the
@@ -234,16 +238,17 @@ TR_DET_PIPE = 14 cycles of ``cyc(c + TR_LOOKAHEAD)``.
    * - stage
      - work
    * - 0
-     - the input beat registered in ``beat_r``
+     - the input beat registered in five copies, one for each operand of
+       the two products of a sample and one for its power
    * - 1
      - the products of every new sample with itself and with the sample one
        symbol earlier, summed over I and Q within each polarization
    * - 2
      - Z and e of every new sample: the sum over both polarizations, the
-       rounding and the saturation
+       rounding and the saturation, and Re Z + Im Z and Re Z - Im Z
    * - 3
-     - Z and e of the last TR_LOOKAHEAD + 1 beats held in ``z_r`` and
-       ``e_r``
+     - Z, its sum and difference, and e of the last TR_LOOKAHEAD + 1 beats
+       held in ``z_r``, ``zs_r``, ``zd_r`` and ``e_r``
    * - 4 and 5
      - correlation trees C of the candidates
    * - 4 to 7
@@ -262,24 +267,34 @@ TR_DET_PIPE = 14 cycles of ``cyc(c + TR_LOOKAHEAD)``.
      - best candidate of the beat, in at most two parts
    * - 10
      - running peak merged with the beat's best
-   * - 11 and 12
-     - threshold test and fine offset
+   * - 11
+     - E squared, ``|num|`` and ``den`` of the window's peak
+   * - 12
+     - the threshold product in eight parts of E squared, the sign of
+       ``den`` and its odd multiples
    * - 13
-     - decision registered on ``o_dec``
+     - threshold test, and 32 ``|num|`` compared with the sixteen multiples
+       of ``den`` and the quotient counted, with the decision registered on
+       ``o_dec``
 
 The beat is registered inside the detector and the products take a stage of
 their own because the products, their sum, the rounding and the saturation
 in one stage, driven from the register of bcr_tr_ingress, missed the clock
 (``make synth-tr``). The products in a stage of their own, driven from the
-unit's input port, missed it as well in a synthesis of the detector alone
-(Synthesis, Failing paths of the detector). Stage 5 places the beat against each of
-the four queue entries, and the selection in stage 6 is then a multiplexer.
-A window written in stage 5 is placed from the ports, as the queue will hold
-it in stage 6. The weights of the next window reach the trees only after the
-last candidate c of the previous grant has left them, because FB - c is at
-least TR_LOOKAHEAD + 3. This bound is met with no cycle to spare, so a
-further stage ahead of the trees needs the weights held back by as many
-cycles.
+unit's input port, missed it as well in a synthesis of the detector alone,
+and so did they from a single copy of the beat register, by the fan-out of
+each bit into six products.
+
+Stage 5 places the beat against each of the four queue entries, and the
+selection in stage 6 is then a multiplexer. A window written in stage 5 is
+marked outside without reading the ports. Its first candidate lies in or
+after its span's first beat FB, which is on the input in that cycle, and the
+beat placed in stage 5 lies at least TR_LOOKAHEAD beats before FB, so the
+window cannot hold it. An assertion checks this at every window start. The
+weights of the next window reach the trees only after the last candidate c
+of the previous grant has left them, because FB - c is at least
+TR_LOOKAHEAD + 3. This bound is met with no cycle to spare, so a further
+stage ahead of the trees needs the weights held back by as many cycles.
 
 bcr_tr_timing
 -------------
@@ -372,12 +387,10 @@ the same parameters, so it is laid out once.
    * - bcr_tr_interp_lane
      - bcr_tr_interp
      - 64, one for each lane
-   * - bcr_tr_detect_square
-     - bcr_tr_detect
-     - 128, one for each candidate of a beat
-   * - bcr_tr_detect_sum
+   * - bcr_tr_detect_cand
      - bcr_tr_detect, inside bcr_tr_detect_corr
-     - 256, the real and the imaginary part of each candidate
+     - 128, one for each candidate of a beat, with its two trees and its
+       squarer
 
 Two groups of paths cross a unit without a register, and their ports get the
 figures of a path through a unit. The interpolator pops both queues of

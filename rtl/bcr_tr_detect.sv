@@ -54,7 +54,6 @@ module bcr_tr_detect
 
   // a candidate with its sample index, after the beat's search
   typedef struct packed {
-    logic [2*TR_E_W-1:0]    energy2;
     logic [TR_SAMPLE_W-1:0] peak;
     logic                   pend;
     logic [TR_E_W-1:0]      energy;
@@ -72,21 +71,36 @@ module bcr_tr_detect
     logic [TR_LEVEL_W-1:0] level;
   } settings_t;
 
-  // Stage 0 registers the beat inside the unit. The products start from that register, because
-  // from the ingress register across the unit border they missed the clock.
+  // Stage 0 registers the beat inside the unit, in five copies kept apart: one for each sample
+  // as the newer and one as the older operand of each of its two products, and one for its power.
+  // The products missed the clock from the ingress register across the unit border, and from
+  // fewer copies by the fan-out of each bit into the products.
   localparam int PAIR_W = 2 * SYM_W + 1;
 
   typedef logic signed [PAIR_W-1:0] pair_t;
 
-  tr_beat_t beat_r;
+  (* keep *)
+  tr_beat_t re_new_r;
+  (* keep *)
+  tr_beat_t im_new_r;
+  (* keep *)
+  tr_beat_t re_old_r;
+  (* keep *)
+  tr_beat_t im_old_r;
+  (* keep *)
+  tr_beat_t power_r;
   cplx_t prev_x_r[2];
   cplx_t prev_y_r[2];
 
   always_ff @(posedge i_clk) begin
-    beat_r <= i_beat;
+    re_new_r <= i_beat;
+    im_new_r <= i_beat;
+    re_old_r <= i_beat;
+    im_old_r <= i_beat;
+    power_r  <= i_beat;
     for (int s = 0; s < 2; s++) begin
-      prev_x_r[s] <= beat_r.x[SPB-2+s];
-      prev_y_r[s] <= beat_r.y[SPB-2+s];
+      prev_x_r[s] <= re_old_r.x[SPB-2+s];
+      prev_y_r[s] <= re_old_r.y[SPB-2+s];
     end
   end
 
@@ -120,22 +134,33 @@ module bcr_tr_detect
   pair_t power_y_r[SPB];
 
   always_ff @(posedge i_clk) begin
-    cplx_t x_old;
-    cplx_t y_old;
+    cplx_t x_re_old;
+    cplx_t y_re_old;
+    cplx_t x_im_old;
+    cplx_t y_im_old;
     for (int s = 0; s < SPB; s++) begin
-      x_old = (s >= 2) ? beat_r.x[s-2] : prev_x_r[s];
-      y_old = (s >= 2) ? beat_r.y[s-2] : prev_y_r[s];
-      re_x_r[s] <= dot(x_old.i, x_old.q, beat_r.x[s].i, beat_r.x[s].q);
-      re_y_r[s] <= dot(y_old.i, y_old.q, beat_r.y[s].i, beat_r.y[s].q);
-      im_x_r[s] <= wedge(x_old.i, x_old.q, beat_r.x[s].i, beat_r.x[s].q);
-      im_y_r[s] <= wedge(y_old.i, y_old.q, beat_r.y[s].i, beat_r.y[s].q);
-      power_x_r[s] <= dot(beat_r.x[s].i, beat_r.x[s].q, beat_r.x[s].i, beat_r.x[s].q);
-      power_y_r[s] <= dot(beat_r.y[s].i, beat_r.y[s].q, beat_r.y[s].i, beat_r.y[s].q);
+      x_re_old = (s >= 2) ? re_old_r.x[s-2] : prev_x_r[s];
+      y_re_old = (s >= 2) ? re_old_r.y[s-2] : prev_y_r[s];
+      x_im_old = (s >= 2) ? im_old_r.x[s-2] : prev_x_r[s];
+      y_im_old = (s >= 2) ? im_old_r.y[s-2] : prev_y_r[s];
+      re_x_r[s] <= dot(x_re_old.i, x_re_old.q, re_new_r.x[s].i, re_new_r.x[s].q);
+      re_y_r[s] <= dot(y_re_old.i, y_re_old.q, re_new_r.y[s].i, re_new_r.y[s].q);
+      im_x_r[s] <= wedge(x_im_old.i, x_im_old.q, im_new_r.x[s].i, im_new_r.x[s].q);
+      im_y_r[s] <= wedge(y_im_old.i, y_im_old.q, im_new_r.y[s].i, im_new_r.y[s].q);
+      power_x_r[s] <= dot(power_r.x[s].i, power_r.x[s].q, power_r.x[s].i, power_r.x[s].q);
+      power_y_r[s] <= dot(power_r.y[s].i, power_r.y[s].q, power_r.y[s].i, power_r.y[s].q);
     end
   end
 
-  // stage 2: Z and e, rounded and saturated
+  // Stage 2 forms Z and e, rounded and saturated, and the sum and difference of the parts of Z
+  // that the correlation weights take, so that the trees start from registers.
+  localparam int TERM_W = TR_Z_W + 1;
+
+  typedef logic signed [TERM_W-1:0] term_t;
+
   tr_zc_t z_new[SPB];
+  term_t zs_new[SPB];
+  term_t zd_new[SPB];
   logic [TR_ES_W-1:0] e_new[SPB];
 
   always_comb begin
@@ -143,6 +168,8 @@ module bcr_tr_detect
     for (int s = 0; s < SPB; s++) begin
       z_new[s].i = round_z(raw_t'(re_x_r[s]) + raw_t'(re_y_r[s]));
       z_new[s].q = round_z(raw_t'(im_x_r[s]) + raw_t'(im_y_r[s]));
+      zs_new[s] = term_t'(z_new[s].i) + term_t'(z_new[s].q);
+      zd_new[s] = term_t'(z_new[s].i) - term_t'(z_new[s].q);
       power = raw_t'(power_x_r[s]) + raw_t'(power_y_r[s]);
       e_new[s] = TR_ES_W'((power + raw_t'(1 << (TR_Z_SHIFT - 1))) >>> TR_Z_SHIFT);
     end
@@ -150,18 +177,26 @@ module bcr_tr_detect
 
   // stage 3: samples of the last LOOK + 1 beats, the oldest first
   tr_zc_t z_r[LOOK+1][SPB];
+  term_t zs_r[LOOK+1][SPB];
+  term_t zd_r[LOOK+1][SPB];
   logic [TR_ES_W-1:0] e_r[LOOK+1][SPB];
 
   always_ff @(posedge i_clk) begin
-    z_r[0] <= z_new;
-    e_r[0] <= e_new;
+    z_r[0]  <= z_new;
+    zs_r[0] <= zs_new;
+    zd_r[0] <= zd_new;
+    e_r[0]  <= e_new;
     for (int beat = 1; beat <= LOOK; beat++) begin
-      z_r[beat] <= z_r[beat-1];
-      e_r[beat] <= e_r[beat-1];
+      z_r[beat]  <= z_r[beat-1];
+      zs_r[beat] <= zs_r[beat-1];
+      zd_r[beat] <= zd_r[beat-1];
+      e_r[beat]  <= e_r[beat-1];
     end
   end
 
   tr_zc_t z_reach[2:REACH-1];
+  term_t zs_reach[2:REACH-1];
+  term_t zd_reach[2:REACH-1];
   logic [TR_ES_W-1:0] e_reach[REACH];
 
   always_comb begin
@@ -169,7 +204,9 @@ module bcr_tr_detect
       e_reach[m] = e_r[LOOK-m/SPB][m%SPB];
     end
     for (int m = 2; m < REACH; m++) begin
-      z_reach[m] = z_r[LOOK-m/SPB][m%SPB];
+      z_reach[m]  = z_r[LOOK-m/SPB][m%SPB];
+      zs_reach[m] = zs_r[LOOK-m/SPB][m%SPB];
+      zd_reach[m] = zd_r[LOOK-m/SPB][m%SPB];
     end
   end
 
@@ -309,14 +346,19 @@ module bcr_tr_detect
     end
   end
 
-  // stages 4 and 5 correlation, stages 4 to 7 energy
-  logic signed [TR_C_W-1:0] c_re_s5[SPB];
-  logic signed [TR_C_W-1:0] c_im_s5[SPB];
+  // stages 4 and 5 correlation, 6 and 7 metric, 4 to 7 energy
+  met_t p_s7[SPB];
   logic [TR_E_W-1:0] energy_s7[SPB];
 
+  // Each candidate squares its own sums, so the sums leave bcr_tr_detect_corr only for the
+  // proofs of the correlation and are left open here.
   bcr_tr_detect_corr u_corr (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (defined_r[5]),
       .i_z      (z_reach),
+      .i_zs     (zs_reach),
+      .i_zd     (zd_reach),
       .i_re_keep(re_keep_r),
       .i_re_form(re_form_r),
       .i_re_neg (re_neg_r),
@@ -325,8 +367,9 @@ module bcr_tr_detect
       .i_im_neg (im_neg_r),
       .i_re_ones(re_ones_r),
       .i_im_ones(im_ones_r),
-      .o_re     (c_re_s5),
-      .o_im     (c_im_s5)
+      .o_re     (),
+      .o_im     (),
+      .o_p      (p_s7)
   );
 
   bcr_tr_detect_energy #(
@@ -336,20 +379,6 @@ module bcr_tr_detect
       .i_e     (e_reach),
       .o_energy(energy_s7)
   );
-
-  // stages 6 and 7: metric
-  met_t p_s7[SPB];
-
-  for (genvar cand = 0; cand < SPB; cand++) begin : g_square
-    bcr_tr_detect_square u_square (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(defined_r[5]),
-        .i_re   (c_re_s5[cand]),
-        .i_im   (c_im_s5[cand]),
-        .o_p    (p_s7[cand])
-    );
-  end
 
   // window queue, written at the window start and read by the search from stage 5 on
   settings_t settings_r[WINDOWS];
@@ -379,8 +408,8 @@ module bcr_tr_detect
   end
 
   // Stage 5 places the next beat against every queued window, as the window will read in the
-  // next cycle (a window written now is taken from the ports), so that stage 6 only selects the
-  // oldest open one.
+  // next cycle, so that stage 6 only selects the oldest open one. A window written now begins
+  // after the beat that stage 5 places, so it is marked outside without reading the ports.
   logic [SPB-1:0] mask_r[WINDOWS];
   logic near_r[WINDOWS];
   logic ahead_r[WINDOWS];
@@ -388,28 +417,21 @@ module bcr_tr_detect
   logic at_last_r[WINDOWS];
 
   always_ff @(posedge i_clk) begin
-    logic [TR_SAMPLE_W-1:0] first;
-    logic [TR_SAMPLE_W-1:0] last;
+    logic fresh;
     logic signed [TR_BEAT_IDX_W-1:0] from_first;
     logic signed [TR_BEAT_IDX_W-1:0] from_last;
     logic [POS_W-1:0] low;
     logic [POS_W-1:0] high;
     for (int slot = 0; slot < WINDOWS; slot++) begin
-      if (i_win_start && put_r[WINDOW_W-1:0] == WINDOW_W'(slot)) begin
-        first = {i_win.grant.start - TR_TS_W'(i_win.grant.half), 1'b0};
-        last  = {i_win.grant.start + TR_TS_W'(i_win.grant.half), 1'b0};
-      end else begin
-        first = win_first_r[slot];
-        last  = win_last_r[slot];
-      end
-      from_first = cand_beat_r[5] - first[TR_SAMPLE_W-1:POS_W];
-      from_last = cand_beat_r[5] - last[TR_SAMPLE_W-1:POS_W];
-      low = (from_first == 0) ? first[POS_W-1:0] : '0;
-      high = (from_last == 0) ? last[POS_W-1:0] : POS_W'(SPB - 1);
-      near_r[slot] <= from_first >= 0 && from_last <= 0;
-      ahead_r[slot] <= from_last <= 0;
-      at_first_r[slot] <= from_first == 0;
-      at_last_r[slot] <= from_last == 0;
+      fresh = i_win_start && put_r[WINDOW_W-1:0] == WINDOW_W'(slot);
+      from_first = cand_beat_r[5] - win_first_r[slot][TR_SAMPLE_W-1:POS_W];
+      from_last = cand_beat_r[5] - win_last_r[slot][TR_SAMPLE_W-1:POS_W];
+      low = (from_first == 0) ? win_first_r[slot][POS_W-1:0] : '0;
+      high = (from_last == 0) ? win_last_r[slot][POS_W-1:0] : POS_W'(SPB - 1);
+      near_r[slot] <= !fresh && from_first >= 0 && from_last <= 0;
+      ahead_r[slot] <= fresh || from_last <= 0;
+      at_first_r[slot] <= !fresh && from_first == 0;
+      at_last_r[slot] <= !fresh && from_last == 0;
       for (int s = 0; s < SPB; s++) begin
         mask_r[slot][s] <= POS_W'(s) >= low && POS_W'(s) <= high;
       end
@@ -603,7 +625,6 @@ module bcr_tr_detect
     merge_data[0]  = entry;
     for (int group = 0; group < GROUPS2; group++) begin
       cand                 = best2_data_r[group];
-      entry.energy2        = cand.energy * cand.energy;
       entry.peak           = {cand_beat_r[9], cand.pos};
       entry.pend           = cand.pend;
       entry.energy         = cand.energy;
@@ -680,9 +701,9 @@ module bcr_tr_detect
     end
   end
 
-  // stages 11 and 12: threshold test and fine offset
-  logic found_s12;
-  logic signed [TR_FINE_W-1:0] fine_s12;
+  // stages 11 to 13: threshold test and fine offset
+  logic found_s13;
+  logic signed [TR_FINE_W-1:0] fine_s13;
 
   bcr_tr_detect_decide u_decide (
       .i_clk   (i_clk),
@@ -691,13 +712,13 @@ module bcr_tr_detect
       .i_p     (peak_key_r),
       .i_p_prev(peak_r.p_prev),
       .i_p_next(peak_r.p_next),
-      .i_e2    (peak_r.energy2),
+      .i_energy(peak_r.energy),
       .i_thr   (dec_settings_r.thr),
-      .o_found (found_s12),
-      .o_fine  (fine_s12)
+      .o_found (found_s13),
+      .o_fine  (fine_s13)
   );
 
-  // stage 13: decision
+  // stage 13: decision, with the last stage of the test
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_dec_valid <= 1'b0;
@@ -705,8 +726,8 @@ module bcr_tr_detect
     end else begin
       o_dec_valid        <= dec_r[3];
       o_events           <= '0;
-      o_events.found     <= dec_r[3] && found_s12;
-      o_events.not_found <= dec_r[3] && !found_s12;
+      o_events.found     <= dec_r[3] && found_s13;
+      o_events.not_found <= dec_r[3] && !found_s13;
     end
   end
 
@@ -715,9 +736,9 @@ module bcr_tr_detect
       o_dec.seq       <= dec_settings_r.win.seq;
       o_dec.grant     <= dec_settings_r.win.grant;
       o_dec.last_beat <= dec_settings_r.win.last_beat;
-      o_dec.found     <= found_s12;
+      o_dec.found     <= found_s13;
       o_dec.peak      <= peak_r.peak;
-      o_dec.fine      <= fine_s12;
+      o_dec.fine      <= fine_s13;
       o_dec.metric    <= peak_key_r;
       o_dec.energy    <= peak_r.energy;
       o_dec.half      <= dec_settings_r.half;
@@ -750,6 +771,15 @@ module bcr_tr_detect
   assign open_windows = put_r - free_r;
   assign searched = search_r - free_r;
 
+  logic signed [TR_BEAT_IDX_W-1:0] new_from_first;
+
+  assign new_from_first = cand_beat_r[5]
+      - TR_BEAT_IDX_W'((i_win.grant.start - TR_TS_W'(i_win.grant.half)) >> (POS_W - 1));
+
+  property p_new_window_later;
+    @(posedge i_clk) disable iff (!i_rst_n) i_win_start && valid_r[5] |-> new_from_first < 0;
+  endproperty
+
   property p_queue_room;
     @(posedge i_clk) disable iff (!i_rst_n) i_win_start |-> open_windows < (WINDOW_W + 1)'(WINDOWS);
   endproperty
@@ -778,6 +808,8 @@ module bcr_tr_detect
     @(posedge i_clk) disable iff (!i_rst_n) done |-> free_r != put_r;
   endproperty
 
+  a_new_window_later :
+  assert property (p_new_window_later);
   a_queue_room :
   assert property (p_queue_room);
   a_search_order :

@@ -59,12 +59,9 @@ module bcr_tr_detect_square
     end
   end
 
-  property p_fits;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    valid_r |-> total >= 0 && total < (sum_t'(1) <<< TR_MET_W);
-  endproperty
-
+  // a plain clocked expression, which the proofs of the correlation can read
   a_fits :
-  assert property (p_fits);
+  assert property (@(posedge i_clk) !i_rst_n || !valid_r
+      || (total >= 0 && total < (sum_t'(1) <<< TR_MET_W)));
 
 endmodule

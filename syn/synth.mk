@@ -36,8 +36,8 @@ SYNTH_TR_OUT := build/synth_tr
 SYNTH_TR_UNITS := bcr_tr_ingress bcr_tr_detect bcr_tr_timing bcr_tr_interp bcr_tr_egress bcr_tr_regs
 
 # modules whose instances are all alike: the 64 interpolator lanes, and the detector's
-# 128 metric squarers and 256 correlation trees
-SYNTH_TR_BUILT_ONCE := bcr_tr_interp_lane bcr_tr_detect_square bcr_tr_detect_sum
+# 128 candidates (the correlation trees and the metric squarer of each)
+SYNTH_TR_BUILT_ONCE := bcr_tr_interp_lane bcr_tr_detect_cand
 
 # The tap copies of the interpolator (u_coef.copy_r) exist to cut the fan-out into the
 # lanes, so they stay apart.

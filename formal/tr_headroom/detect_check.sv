@@ -21,6 +21,8 @@ module bcr_tr_detect_check
 
   // the unit's array ports from the free packed inputs
   tr_zc_t                   z      [2:REACH-1];
+  logic signed [TR_Z_W:0]   zs     [2:REACH-1];
+  logic signed [TR_Z_W:0]   zd     [2:REACH-1];
   logic                     re_keep[   TERMS];
   logic        [       1:0] re_form[   TERMS];
   logic                     re_neg [   TERMS];
@@ -32,6 +34,8 @@ module bcr_tr_detect_check
   always_comb begin
     for (int m = 2; m < REACH; m++) begin
       z[m] = i_z[m];
+      zs[m] = (TR_Z_W + 1)'(z[m].i) + (TR_Z_W + 1)'(z[m].q);
+      zd[m] = (TR_Z_W + 1)'(z[m].i) - (TR_Z_W + 1)'(z[m].q);
     end
     for (int k = 0; k < TERMS; k++) begin
       re_keep[k] = i_re_keep[k];
@@ -68,9 +72,14 @@ module bcr_tr_detect_check
     logic signed [TR_C_W-1:0] c_re[TR_SPB];
     logic signed [TR_C_W-1:0] c_im[TR_SPB];
 
+    // the squarers lie outside these proofs, held in reset with their outputs open
     bcr_tr_detect_corr u_dut (
         .i_clk    (i_clk),
+        .i_rst_n  (1'b0),
+        .i_valid  (1'b0),
         .i_z      (z),
+        .i_zs     (zs),
+        .i_zd     (zd),
         .i_re_keep(re_keep),
         .i_re_form(re_form),
         .i_re_neg (re_neg),
@@ -80,7 +89,8 @@ module bcr_tr_detect_check
         .i_re_ones(i_re_ones),
         .i_im_ones(i_im_ones),
         .o_re     (c_re),
-        .o_im     (c_im)
+        .o_im     (c_im),
+        .o_p      ()
     );
 
     bcr_tr_corr_sva u_sva (

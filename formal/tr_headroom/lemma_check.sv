@@ -19,6 +19,8 @@ module bcr_tr_lemma_check
   localparam int TERMS = TR_D - 1;
 
   tr_zc_t                   z      [2:REACH-1];
+  logic signed [TR_Z_W:0]   zs     [2:REACH-1];
+  logic signed [TR_Z_W:0]   zd     [2:REACH-1];
   logic                     re_keep[    TERMS];
   logic        [       1:0] re_form[    TERMS];
   logic                     re_neg [    TERMS];
@@ -31,6 +33,8 @@ module bcr_tr_lemma_check
   always_comb begin
     for (int m = 2; m < REACH; m++) begin
       z[m] = i_z[m];
+      zs[m] = (TR_Z_W + 1)'(z[m].i) + (TR_Z_W + 1)'(z[m].q);
+      zd[m] = (TR_Z_W + 1)'(z[m].i) - (TR_Z_W + 1)'(z[m].q);
     end
     for (int k = 0; k < TERMS; k++) begin
       re_keep[k] = i_re_keep[k];
@@ -42,9 +46,14 @@ module bcr_tr_lemma_check
     end
   end
 
+  // the squarers lie outside these proofs, held in reset with their outputs open
   bcr_tr_detect_corr u_dut (
       .i_clk    (i_clk),
+      .i_rst_n  (1'b0),
+      .i_valid  (1'b0),
       .i_z      (z),
+      .i_zs     (zs),
+      .i_zd     (zd),
       .i_re_keep(re_keep),
       .i_re_form(re_form),
       .i_re_neg (re_neg),
@@ -54,7 +63,8 @@ module bcr_tr_lemma_check
       .i_re_ones(i_re_ones),
       .i_im_ones(i_im_ones),
       .o_re     (c_re),
-      .o_im     (c_im)
+      .o_im     (c_im),
+      .o_p      ()
   );
 
 endmodule

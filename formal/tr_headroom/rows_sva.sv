@@ -54,13 +54,15 @@ module bcr_tr_rows_sva
       for (int k = 1; k <= TERMS; k++) begin
         re_term = term(i_z[cand+2*k], i_re_keep[k-1], i_re_form[k-1], i_re_neg[k-1]);
         im_term = term(i_z[cand+2*k], i_im_keep[k-1], i_im_form[k-1], i_im_neg[k-1]);
-        re_ok &= TR_C_W'(g_cand[cand].re_rows[k-1] + TR_C_W'(i_re_neg[k-1])) == TR_C_W'(re_term);
-        im_ok &= TR_C_W'(g_cand[cand].im_rows[k-1] + TR_C_W'(i_im_neg[k-1])) == TR_C_W'(im_term);
+        re_ok &= TR_C_W'(g_cand[cand].u_cand.re_rows[k-1] + TR_C_W'(i_re_neg[k-1]))
+            == TR_C_W'(re_term);
+        im_ok &= TR_C_W'(g_cand[cand].u_cand.im_rows[k-1] + TR_C_W'(i_im_neg[k-1]))
+            == TR_C_W'(im_term);
         range_ok &= (re_term >= -BOUND) && (re_term <= BOUND);
         range_ok &= (im_term >= -BOUND) && (im_term <= BOUND);
       end
-      ones_ok = (g_cand[cand].re_rows[TERMS] == i_re_ones)
-          && (g_cand[cand].im_rows[TERMS] == i_im_ones);
+      ones_ok = (g_cand[cand].u_cand.re_rows[TERMS] == i_re_ones)
+          && (g_cand[cand].u_cand.im_rows[TERMS] == i_im_ones);
     end
 
     a_rows_re :

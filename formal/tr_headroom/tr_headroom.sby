@@ -27,9 +27,9 @@ window: depth 4
 corr8_lemmas: abc fraig; pdr
 
 [script]
-corr8: read_slang -D FORMAL -D BCR_LANES=8 -D BCR_TR_W_MAX=4 -D BCR_TR_D=8 --top bcr_tr_detect_check -G ENERGY=0 bcr_pkg.sv bcr_tr_pkg.sv bcr_tr_detect_sum.sv bcr_tr_detect_corr.sv bcr_tr_detect_energy.sv corr_sva.sv energy_sva.sv detect_check.sv
-energy8: read_slang -D FORMAL -D BCR_LANES=8 -D BCR_TR_W_MAX=4 -D BCR_TR_D=8 --top bcr_tr_detect_check -G ENERGY=1 bcr_pkg.sv bcr_tr_pkg.sv bcr_tr_detect_sum.sv bcr_tr_detect_corr.sv bcr_tr_detect_energy.sv corr_sva.sv energy_sva.sv detect_check.sv
-corr8_lemmas: read_slang -D FORMAL -D BCR_LANES=8 -D BCR_TR_W_MAX=4 -D BCR_TR_D=8 --top bcr_tr_lemma_check bcr_pkg.sv bcr_tr_pkg.sv bcr_tr_detect_sum.sv bcr_tr_detect_corr.sv sum_sva.sv rows_sva.sv lemma_check.sv
+corr8: read_slang -D FORMAL -D BCR_LANES=8 -D BCR_TR_W_MAX=4 -D BCR_TR_D=8 --top bcr_tr_detect_check -G ENERGY=0 bcr_pkg.sv bcr_tr_pkg.sv bcr_tr_detect_sum.sv bcr_tr_detect_square.sv bcr_tr_detect_cand.sv bcr_tr_detect_corr.sv bcr_tr_detect_energy.sv corr_sva.sv energy_sva.sv detect_check.sv
+energy8: read_slang -D FORMAL -D BCR_LANES=8 -D BCR_TR_W_MAX=4 -D BCR_TR_D=8 --top bcr_tr_detect_check -G ENERGY=1 bcr_pkg.sv bcr_tr_pkg.sv bcr_tr_detect_sum.sv bcr_tr_detect_square.sv bcr_tr_detect_cand.sv bcr_tr_detect_corr.sv bcr_tr_detect_energy.sv corr_sva.sv energy_sva.sv detect_check.sv
+corr8_lemmas: read_slang -D FORMAL -D BCR_LANES=8 -D BCR_TR_W_MAX=4 -D BCR_TR_D=8 --top bcr_tr_lemma_check bcr_pkg.sv bcr_tr_pkg.sv bcr_tr_detect_sum.sv bcr_tr_detect_square.sv bcr_tr_detect_cand.sv bcr_tr_detect_corr.sv sum_sva.sv rows_sva.sv lemma_check.sv
 corr8: prep -top bcr_tr_detect_check
 corr8_lemmas: prep -top bcr_tr_lemma_check
 energy8: prep -top bcr_tr_detect_check
@@ -54,6 +54,8 @@ window: prep -top bcr_tr_window_check
 rtl/bcr_pkg.sv
 rtl/bcr_tr_pkg.sv
 rtl/bcr_tr_detect_sum.sv
+rtl/bcr_tr_detect_square.sv
+rtl/bcr_tr_detect_cand.sv
 rtl/bcr_tr_detect_corr.sv
 rtl/bcr_tr_detect_energy.sv
 formal/tr_headroom/corr_sva.sv
