@@ -53,6 +53,10 @@ export CORE_UTILIZATION ?= 15
 # 22,100 um2 of cells and macros.
 else ifeq ($(UNIT),bcr_tr_ingress)
 export CORE_UTILIZATION ?= 10
+# A detector candidate has 7,749 pins, most of them the forms of its 127
+# samples and the weights, for about 3,100 um2 of cells.
+else ifeq ($(UNIT),bcr_tr_detect_cand)
+export CORE_UTILIZATION ?= 14
 else
 export CORE_UTILIZATION ?= 40
 endif
