@@ -49,10 +49,9 @@ else ifeq ($(UNIT),bcr_tr_interp)
 export CORE_UTILIZATION ?= 30
 else ifeq ($(UNIT),bcr_tr_egress)
 export CORE_UTILIZATION ?= 15
-# bcr_tr_ingress has 15,649 pins at every second track (below) for about
-# 22,100 um2 of cells and macros.
+# bcr_tr_ingress has 15,649 pins for about 22,100 um2 of cells and macros.
 else ifeq ($(UNIT),bcr_tr_ingress)
-export CORE_UTILIZATION ?= 10
+export CORE_UTILIZATION ?= 30
 else
 export CORE_UTILIZATION ?= 40
 endif
@@ -62,8 +61,11 @@ export PLACE_DENSITY ?= 0.60
 
 # The units pass whole beats between them, so pins take every track. The die
 # of bcr_ingress has room for its pins at the usual spacing, and pins on every
-# track there left spacing faults at the die edge.
-ifeq ($(filter $(UNIT),bcr_ingress bcr_eq_ingress bcr_tr_ingress),)
+# track there left spacing faults at the die edge. bcr_tr_ingress takes every
+# track, because a die with room for its pins at the usual spacing (10% core
+# utilization) had a clock tree of about 600 ps at WC, which its block inputs
+# timed from i_clk could not be padded for.
+ifeq ($(filter $(UNIT),bcr_ingress bcr_eq_ingress),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
@@ -115,6 +117,13 @@ endif
 ifeq ($(UNIT),bcr_tr_ingress)
 export MACRO_HOLD_MARGIN = 5
 export HOLD_SLACK_MARGIN = 5
+endif
+
+# Every input register of bcr_tr_ingress needs about the insertion delay of
+# the clock tree in hold buffers, more than one pass of the repair adds.
+ifeq ($(UNIT),bcr_tr_ingress)
+export HOLD_BUFFER_PERCENT = 100
+export HOLD_REPAIR_PASSES = 5
 endif
 
 # The repair after global routing of bcr_eq_ingress found about 1,500 hold

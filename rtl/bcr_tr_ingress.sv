@@ -210,8 +210,18 @@ module bcr_tr_ingress
     end
   end
 
+  // The head is registered for the hand-over, because the read of the queue
+  // left too little of the cycle for a unit output. It is the same entry in
+  // the cycle of o_win_start, because the head was due a cycle before and
+  // only a pop moves it. o_win is meant with o_win_start alone.
+  tr_win_t win_r;
+
+  always_ff @(posedge i_clk) begin
+    win_r <= head;
+  end
+
   assign o_win_start = win_start_r;
-  assign o_win = head;
+  assign o_win = win_r;
 
   // events, one cycle after the grant or the gap
   tr_events_t events_nxt;
@@ -288,6 +298,10 @@ module bcr_tr_ingress
     );
   endproperty
 
+  property p_win_is_head;
+    @(posedge i_clk) disable iff (!i_rst_n) o_win_start |-> o_win == head;
+  endproperty
+
   // the input index counts up by one a cycle from reset, and a valid word was written since
   property p_dl_index;
     @(posedge i_clk) disable iff (!i_rst_n)
@@ -308,5 +322,7 @@ module bcr_tr_ingress
   assert property (p_span_gap);
   a_dl_index :
   assert property (p_dl_index);
+  a_win_is_head :
+  assert property (p_win_is_head);
 
 endmodule
