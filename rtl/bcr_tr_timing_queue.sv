@@ -42,8 +42,27 @@ module bcr_tr_timing_queue #(
     end
   end
 
+  // The head is registered, because a read of the storage behind the port
+  // left too little of the cycle for a unit output. head_r holds in every
+  // cycle what mem_r[rd_ptr_r] holds, an entry pushed into an empty queue
+  // included.
+  logic [PTR_W-1:0] rd_next;
+  logic [WIDTH-1:0] head_r;
+
+  assign rd_next = rd_ptr_r + PTR_W'(1);
+
+  always_ff @(posedge i_clk) begin
+    if (i_push && wr_ptr_r == (i_pop ? rd_next : rd_ptr_r)) begin
+      head_r <= i_data;
+    end else if (i_pop) begin
+      head_r <= mem_r[rd_next];
+    end else begin
+      head_r <= mem_r[rd_ptr_r];
+    end
+  end
+
   assign o_valid = count_r != '0;
-  assign o_data  = mem_r[rd_ptr_r];
+  assign o_data  = head_r;
 
   // checks
   initial begin
@@ -63,11 +82,17 @@ module bcr_tr_timing_queue #(
     @(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= DEPTH;
   endproperty
 
+  property p_head;
+    @(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_data == mem_r[rd_ptr_r];
+  endproperty
+
   a_no_overflow :
   assert property (p_no_overflow);
   a_no_underflow :
   assert property (p_no_underflow);
   a_count_range :
   assert property (p_count_range);
+  a_head :
+  assert property (p_head);
 
 endmodule
