@@ -57,6 +57,11 @@ export CORE_UTILIZATION ?= 40
 endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
+# The input registers of bcr_tr_ingress sit by their pins, and hold repair
+# found the rows there packed, so its cells are spread further.
+ifeq ($(UNIT),bcr_tr_ingress)
+export PLACE_DENSITY ?= 0.35
+endif
 export PLACE_DENSITY ?= 0.60
 
 # The units pass whole beats between them, so pins take every track. The die

@@ -155,7 +155,7 @@ module bcr_tr_ingress
 
   assign accept = take && !range_bad && !late_bad && !(prev_valid_r && (order_bad || overlap_bad));
 
-  // queue entries, data only
+  // queue entries: every taken grant fills the free slot, which only an accepted one keeps
   tr_win_t entry;
 
   assign entry.seq = seq_r;
@@ -164,7 +164,7 @@ module bcr_tr_ingress
   assign entry.last_beat = last_beat;
 
   always_ff @(posedge i_clk) begin
-    if (accept) begin
+    if (take) begin
       queue_r[write_ptr_r] <= entry;
     end
   end
