@@ -81,6 +81,12 @@ ifeq ($(UNIT),bcr_eq_fir)
 export HOLD_SLACK_MARGIN = 10
 endif
 
+# The rest of bcr_tr_interp does the same with the delayed beats, and at a
+# margin of zero it was left 2.3 ps short at WC into prev1_r after routing.
+ifeq ($(UNIT),bcr_tr_interp)
+export HOLD_SLACK_MARGIN = 10
+endif
+
 # In Bursa-CR every block input is held for the block's clock latency, by a
 # chain of buffers at its pin. A chain would also delay a path from the port
 # to an output in the same cycle, as from the APB inputs of bcr_regs and from
