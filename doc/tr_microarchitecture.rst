@@ -76,7 +76,8 @@ cycle. A descriptor lives from its burst's first engine cycle to its last
 output beat, at most ``J + 2`` cycles, so TR_DESC_DEPTH = 4 holds every
 descriptor at the closest grant spacing. A phase entry waits at most
 ``TR_DL_CYCLES + 3 - TR_ENGINE_LAG`` cycles, which sets TR_PHASE_DEPTH (32).
-Both queues carry overflow and underflow assertions.
+Both queues carry overflow and underflow assertions, and each gives its
+head entry from a register.
 
 Unit ports
 ----------
@@ -202,9 +203,13 @@ bcr_tr_ingress
 The grant queue holds TR_GRANTS accepted grants in flops with their sequence
 numbers and span beats. The checks of a taken grant run in its cycle against
 the last accepted grant's T0 and LB, which are held apart from the queue, so
-a refusal never waits. The delay line is ``bcr_delay_line`` with
-TR_DL_CYCLES - 1 words of TR_BEAT_W bits plus the beat index, written every
-cycle from the registered input beat.
+a refusal never waits. Every taken grant is written into the free slot at
+the write pointer, and only an accepted one moves the pointer, so the checks
+do not drive the write enables. The head entry is registered for the
+hand-over and is valid on ``o_win`` in the cycle of ``o_win_start``. The
+delay line is ``bcr_delay_line`` with TR_DL_CYCLES - 1 words of TR_BEAT_W
+bits plus the beat index, written every cycle from the registered input
+beat.
 
 bcr_tr_detect
 -------------
