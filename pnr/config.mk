@@ -49,10 +49,9 @@ else ifeq ($(UNIT),bcr_tr_interp)
 export CORE_UTILIZATION ?= 30
 else ifeq ($(UNIT),bcr_tr_egress)
 export CORE_UTILIZATION ?= 15
-# bcr_tr_ingress has 15,649 pins at every second track (below) for about
-# 22,100 um2 of cells and macros.
+# bcr_tr_ingress has 15,649 pins for about 22,100 um2 of cells and macros.
 else ifeq ($(UNIT),bcr_tr_ingress)
-export CORE_UTILIZATION ?= 10
+export CORE_UTILIZATION ?= 30
 # A detector candidate has 7,749 pins, most of them the forms of its 127
 # samples and the weights, for about 3,100 um2 of cells.
 else ifeq ($(UNIT),bcr_tr_detect_cand)
@@ -62,12 +61,20 @@ export CORE_UTILIZATION ?= 40
 endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
+# The input registers of bcr_tr_ingress sit by their pins, and hold repair
+# found the rows there packed, so its cells are spread further.
+ifeq ($(UNIT),bcr_tr_ingress)
+export PLACE_DENSITY ?= 0.35
+endif
 export PLACE_DENSITY ?= 0.60
 
 # The units pass whole beats between them, so pins take every track. The die
 # of bcr_ingress has room for its pins at the usual spacing, and pins on every
-# track there left spacing faults at the die edge.
-ifeq ($(filter $(UNIT),bcr_ingress bcr_eq_ingress bcr_tr_ingress),)
+# track there left spacing faults at the die edge. bcr_tr_ingress takes every
+# track, because a die with room for its pins at the usual spacing (10% core
+# utilization) had a clock tree of about 600 ps at WC, which its block inputs
+# timed from i_clk could not be padded for.
+ifeq ($(filter $(UNIT),bcr_ingress bcr_eq_ingress),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
@@ -75,6 +82,12 @@ endif
 # registers, and hold repaired to a margin of zero left 3.3 ps short there
 # after routing.
 ifeq ($(UNIT),bcr_eq_fir)
+export HOLD_SLACK_MARGIN = 10
+endif
+
+# The rest of bcr_tr_interp does the same with the delayed beats, and at a
+# margin of zero it was left 2.3 ps short at WC into prev1_r after routing.
+ifeq ($(UNIT),bcr_tr_interp)
 export HOLD_SLACK_MARGIN = 10
 endif
 
@@ -119,6 +132,13 @@ endif
 ifeq ($(UNIT),bcr_tr_ingress)
 export MACRO_HOLD_MARGIN = 5
 export HOLD_SLACK_MARGIN = 5
+endif
+
+# Every input register of bcr_tr_ingress needs about the insertion delay of
+# the clock tree in hold buffers, more than one pass of the repair adds.
+ifeq ($(UNIT),bcr_tr_ingress)
+export HOLD_BUFFER_PERCENT = 100
+export HOLD_REPAIR_PASSES = 5
 endif
 
 # The repair after global routing of bcr_eq_ingress found about 1,500 hold
