@@ -65,9 +65,11 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # derotation and fourth-power paths missed the netlist timing by up to 42 ps.
 SYNTH_MARGIN := 320
 
-# Bursa-CR is built at the higher effort. At the default effort one of the
-# eight CORDIC copies of bcr_cpe and a coefficient path of bcr_solve missed the
-# netlist timing by up to 23.1 ps. The other two blocks keep the default.
+# Bursa-CR and Bursa-TR are built at the higher effort. At the default effort
+# one of the eight CORDIC copies of bcr_cpe and a coefficient path of
+# bcr_solve missed the netlist timing by up to 23.1 ps, and in Bursa-TR the
+# sum that forms den in the detector's decision by 12.9 ps. Bursa-EQ keeps the
+# default.
 SYNTH_EFFORT := high
 SYNTH_EQ_EFFORT := medium
-SYNTH_TR_EFFORT := medium
+SYNTH_TR_EFFORT := high
