@@ -76,7 +76,8 @@ cycle. A descriptor lives from its burst's first engine cycle to its last
 output beat, at most ``J + 2`` cycles, so TR_DESC_DEPTH = 4 holds every
 descriptor at the closest grant spacing. A phase entry waits at most
 ``TR_DL_CYCLES + 3 - TR_ENGINE_LAG`` cycles, which sets TR_PHASE_DEPTH (32).
-Both queues carry overflow and underflow assertions.
+Both queues carry overflow and underflow assertions, and each gives its
+head entry from a register.
 
 Unit ports
 ----------
@@ -202,9 +203,13 @@ bcr_tr_ingress
 The grant queue holds TR_GRANTS accepted grants in flops with their sequence
 numbers and span beats. The checks of a taken grant run in its cycle against
 the last accepted grant's T0 and LB, which are held apart from the queue, so
-a refusal never waits. The delay line is ``bcr_delay_line`` with
-TR_DL_CYCLES - 1 words of TR_BEAT_W bits plus the beat index, written every
-cycle from the registered input beat.
+a refusal never waits. Every taken grant is written into the free slot at
+the write pointer, and only an accepted one moves the pointer, so the checks
+do not drive the write enables. The head entry is registered for the
+hand-over and is valid on ``o_win`` in the cycle of ``o_win_start``. The
+delay line is ``bcr_delay_line`` with TR_DL_CYCLES - 1 words of TR_BEAT_W
+bits plus the beat index, written every cycle from the registered input
+beat.
 
 bcr_tr_detect
 -------------
@@ -214,7 +219,11 @@ beats. Each cycle it registers the input beat, forms the products of the
 beat registered in the cycle before and Z and e from the products of the
 beat before that. The 2 LANES candidates of the beat TR_LOOKAHEAD beats back
 are adder trees over the weights of the captured pattern: each term of C is a
-sum or difference of Re Z and Im Z with factors 0, 1 or 2. The metrics P of
+sum or difference of Re Z and Im Z with factors 0, 1 or 2. The sum and the
+difference of Re Z and Im Z are formed with Z and held with it, and each
+candidate (bcr_tr_detect_cand) selects and negates the forms of its own
+samples (2 Re Z, 2 Im Z, Re Z + Im Z or Re Z - Im Z) by the weights, sums them
+in its two trees and squares the sums into its metric. The metrics P of
 a beat's candidates, with the last of the previous beat and the first of the
 next, feed a running peak that is reset at the window's first candidate. The
 threshold product and the fine position's division run once, after the
@@ -234,16 +243,17 @@ TR_DET_PIPE = 14 cycles of ``cyc(c + TR_LOOKAHEAD)``.
    * - stage
      - work
    * - 0
-     - the input beat registered in ``beat_r``
+     - the input beat registered in five copies, one for each operand of
+       the two products of a sample and one for its power
    * - 1
      - the products of every new sample with itself and with the sample one
        symbol earlier, summed over I and Q within each polarization
    * - 2
      - Z and e of every new sample: the sum over both polarizations, the
-       rounding and the saturation
+       rounding and the saturation, and Re Z + Im Z and Re Z - Im Z
    * - 3
-     - Z and e of the last TR_LOOKAHEAD + 1 beats held in ``z_r`` and
-       ``e_r``
+     - Z, its sum and difference, and e of the last TR_LOOKAHEAD + 1 beats
+       held in ``z_r``, ``zs_r``, ``zd_r`` and ``e_r``
    * - 4 and 5
      - correlation trees C of the candidates
    * - 4 to 7
@@ -262,24 +272,34 @@ TR_DET_PIPE = 14 cycles of ``cyc(c + TR_LOOKAHEAD)``.
      - best candidate of the beat, in at most two parts
    * - 10
      - running peak merged with the beat's best
-   * - 11 and 12
-     - threshold test and fine offset
+   * - 11
+     - E squared, ``|num|`` and ``den`` of the window's peak
+   * - 12
+     - the threshold product in eight parts of E squared, the sign of
+       ``den`` and its odd multiples
    * - 13
-     - decision registered on ``o_dec``
+     - threshold test, and 32 ``|num|`` compared with the sixteen multiples
+       of ``den`` and the quotient counted, with the decision registered on
+       ``o_dec``
 
 The beat is registered inside the detector and the products take a stage of
 their own because the products, their sum, the rounding and the saturation
 in one stage, driven from the register of bcr_tr_ingress, missed the clock
 (``make synth-tr``). The products in a stage of their own, driven from the
-unit's input port, missed it as well in a synthesis of the detector alone
-(Synthesis, Failing paths of the detector). Stage 5 places the beat against each of
-the four queue entries, and the selection in stage 6 is then a multiplexer.
-A window written in stage 5 is placed from the ports, as the queue will hold
-it in stage 6. The weights of the next window reach the trees only after the
-last candidate c of the previous grant has left them, because FB - c is at
-least TR_LOOKAHEAD + 3. This bound is met with no cycle to spare, so a
-further stage ahead of the trees needs the weights held back by as many
-cycles.
+unit's input port, missed it as well in a synthesis of the detector alone,
+and so did they from a single copy of the beat register, by the fan-out of
+each bit into six products.
+
+Stage 5 places the beat against each of the four queue entries, and the
+selection in stage 6 is then a multiplexer. A window written in stage 5 is
+marked outside without reading the ports. Its first candidate lies in or
+after its span's first beat FB, which is on the input in that cycle, and the
+beat placed in stage 5 lies at least TR_LOOKAHEAD beats before FB, so the
+window cannot hold it. An assertion checks this at every window start. The
+weights of the next window reach the trees only after the last candidate c
+of the previous grant has left them, because FB - c is at least
+TR_LOOKAHEAD + 3. This bound is met with no cycle to spare, so a further
+stage ahead of the trees needs the weights held back by as many cycles.
 
 bcr_tr_timing
 -------------
@@ -329,6 +349,86 @@ access phase. The detector captures the settings with ``i_win_start`` in
 window and one that completes in ``cyc(FB)`` or later does not. Counters and
 STATUS take ``i_events`` in the cycle it is high, and STATUS and IRQ_EN
 writes act at the end of the access phase.
+
+Unit boundary timing
+--------------------
+
+Every unit is laid out on its own, and so are the sub-modules named below,
+so each of their ports has a timing budget. Times are measured from the clock
+edge at the registers, because all units hang on one balanced clock tree. The
+figures are those of Bursa-CR and Bursa-EQ.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - maximum (ps)
+     - minimum (ps)
+   * - unit output, valid after the edge
+     - 417
+     - 30
+   * - unit input, arrival after the edge
+     - 417
+     - 30
+   * - output on a path through the unit, valid after the edge
+     - 834
+     - 30
+   * - input on a path through the unit, arrival after the edge
+     - 834
+     - 30
+
+The interpolator and the detector are split along their sub-modules. A
+sub-module that is laid out apart is left out of the unit that holds it, and
+every net between the two becomes a port of each. These ports take the
+budgets above like any unit port. Every instance of such a sub-module takes
+the same parameters, so it is laid out once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - sub-module
+     - held in
+     - instances
+   * - bcr_tr_interp_lane
+     - bcr_tr_interp
+     - 64, one for each lane
+   * - bcr_tr_detect_cand
+     - bcr_tr_detect, inside bcr_tr_detect_corr
+     - 128, one for each candidate of a beat, with its two trees and its
+       squarer
+
+Two groups of paths cross a unit without a register, and their ports get the
+figures of a path through a unit. The interpolator pops both queues of
+bcr_tr_timing in the cycle in which the delayed beat's index meets
+``first_out`` of the head descriptor, and its valid, beat and side outputs
+are forced to zero by ``i_rst_n`` in the same cycle, on their way into the
+output registers of bcr_tr_egress.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - outputs
+     - from inputs
+     - receiving unit
+   * - bcr_tr_interp
+     - ``o_desc_pop``, ``o_phase_pop``
+     - ``i_dl_valid``, ``i_dl_idx``, ``i_desc_valid`` and ``i_desc``
+     - bcr_tr_timing (``i_desc_pop``, ``i_phase_pop``)
+   * - bcr_tr_interp
+     - ``o_valid``, ``o_beat``, ``o_side``
+     - ``i_rst_n``
+     - bcr_tr_egress (``i_valid``, ``i_beat``, ``i_side``)
+
+The time read through APB (``i_now`` to ``o_prdata`` in bcr_tr_regs) also
+crosses a unit, but it ends at a port of the block, which keeps its own
+figures.
+
+Ports that are also ports of the block (the input stream and the grants in
+bcr_tr_ingress, the output stream and the records in bcr_tr_egress, the APB
+port and ``o_irq`` in bcr_tr_regs, and ``i_rst_n`` everywhere) keep the port
+timing of the interface specification and are timed from the clock edge at
+``i_clk``.
 
 Memories
 --------

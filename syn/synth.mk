@@ -36,8 +36,8 @@ SYNTH_TR_OUT := build/synth_tr
 SYNTH_TR_UNITS := bcr_tr_ingress bcr_tr_detect bcr_tr_timing bcr_tr_interp bcr_tr_egress bcr_tr_regs
 
 # modules whose instances are all alike: the 64 interpolator lanes, and the detector's
-# 128 metric squarers and 256 correlation trees
-SYNTH_TR_BUILT_ONCE := bcr_tr_interp_lane bcr_tr_detect_square bcr_tr_detect_sum
+# 128 candidates (the correlation trees and the metric squarer of each)
+SYNTH_TR_BUILT_ONCE := bcr_tr_interp_lane bcr_tr_detect_cand
 
 # The tap copies of the interpolator (u_coef.copy_r) exist to cut the fan-out into the
 # lanes, so they stay apart.
@@ -65,9 +65,11 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # derotation and fourth-power paths missed the netlist timing by up to 42 ps.
 SYNTH_MARGIN := 320
 
-# Bursa-CR is built at the higher effort. At the default effort one of the
-# eight CORDIC copies of bcr_cpe and a coefficient path of bcr_solve missed the
-# netlist timing by up to 23.1 ps. The other two blocks keep the default.
+# Bursa-CR and Bursa-TR are built at the higher effort. At the default effort
+# one of the eight CORDIC copies of bcr_cpe and a coefficient path of
+# bcr_solve missed the netlist timing by up to 23.1 ps, and in Bursa-TR the
+# sum that forms den in the detector's decision by 12.9 ps. Bursa-EQ keeps the
+# default.
 SYNTH_EFFORT := high
 SYNTH_EQ_EFFORT := medium
-SYNTH_TR_EFFORT := medium
+SYNTH_TR_EFFORT := high
