@@ -5,6 +5,7 @@ include pnr/units.mk
 
 PNR_CORES ?= 4
 PNR_EQUIV_WALL ?= 3600
+PNR_EQUIV_RSS ?= 16
 PNR_OUT ?= build/pnr
 BUILD ?=
 
@@ -136,12 +137,12 @@ endif
 		echo "clock: ['i_clk']"; \
 		echo "hints: ['in/stages']"; \
 		echo "budget_wall_s: $(PNR_EQUIV_WALL)"; \
+		echo "budget_rss_gb: $(PNR_EQUIV_RSS)"; \
 		echo "threads: $(PNR_CORES)"; \
 		echo "report_json: 'report.json'"; \
 		echo "log_file: 'eq.log'"; \
 	} > $(PNR_EQUIV)/job.yaml
-	cd $(PNR_EQUIV) && { eqcheck --config job.yaml > eq.out 2>&1; echo $$? > exit_code; }
-	@tail -n 5 $(PNR_EQUIV)/eq.out
+	cd $(PNR_EQUIV) && { eqcheck --config job.yaml; echo $$? > exit_code; } 2>&1 | tee eq.out
 	@test "$$(cat $(PNR_EQUIV)/exit_code)" = 0
 
 pnr-check:
