@@ -199,7 +199,10 @@ bcr_eq_taps
 
 S is formed four output columns a cycle (eight above K = 8), with P taken in
 halves and every product at most 18 x 18 bits. S q_i is taken from three
-18-bit chunks of S, then shifted, rounded and saturated. F is summed by a
+18-bit chunks of S, then shifted, rounded and saturated. Each q_i is held in
+one register copy for every group of output columns, each feeding the three
+chunk products of its group, because a single register reached all twelve
+products of its row through a buffer tree of about 550 ps in synthesis. F is summed by a
 four-input tree over the halves of P, the fit is decided by one product
 compare, and the quality by a radix-4 restoring divider. The result is ready
 33 cycles after the start at K = 7, within W_LAT.
