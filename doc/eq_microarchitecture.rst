@@ -179,15 +179,13 @@ past each bound, the bound of P taken with w at the bound of bcr_eq_foe.
 bcr_eq_gj
 ^^^^^^^^^
 
-The correlations are registered. In the next cycle the diagonal load is
-added and the global shift sh0 is found and registered beside A0, and in the
-third A0 is shifted into the store and the pivot loop starts. The matrix
+The correlations are registered, the diagonal load is added and the global
+shift sh0 is found, and the pivot loop starts in the third cycle. The matrix
 is kept in place, DIM x DIM plus one diagonal entry per row, and turned by one
 row and one column at each pivot so that the pivot always sits at (0, 0) and
 no wide multiplexer is needed. A pivot takes three cycles: the two products of
-every entry, taken in halves of the shared factor, then the subtract, the
-row's magnitude OR and the leading-sign shift into the row's output register,
-then the write back into the store. The pivot
+every entry, taken in halves of the shared factor, then the subtract with the
+row's magnitude OR, then the leading-sign shift and the write back. The pivot
 and each row's pivot-column entry have eight copies to cut the multiplier
 fan-out. The reciprocals of the final pivots come from a 256-entry seed
 table, one Newton step and a remainder check that makes the result the exact
@@ -199,10 +197,7 @@ bcr_eq_taps
 
 S is formed four output columns a cycle (eight above K = 8), with P taken in
 halves and every product at most 18 x 18 bits. S q_i is taken from three
-18-bit chunks of S, then shifted, rounded and saturated. Each q_i is held in
-one register copy for every group of output columns, each feeding the three
-chunk products of its group, because a single register reached all twelve
-products of its row through a buffer tree of about 550 ps in synthesis. F is summed by a
+18-bit chunks of S, then shifted, rounded and saturated. F is summed by a
 four-input tree over the halves of P, the fit is decided by one product
 compare, and the quality by a radix-4 restoring divider. The result is ready
 33 cycles after the start at K = 7, within W_LAT.
@@ -300,11 +295,10 @@ laid out once.
      - bcr_eq_fir
      - 64, one for each lane
 
-An elimination row (bcr_eq_gj_row) takes its operands from the store and the
-kept copies of bcr_eq_gj, which are registers, and its shifted row leaves
-from the row's own output register. The rest of bcr_eq_gj writes that row
-into its store in the next cycle. The ports between a row and the rest take
-the unit budgets above.
+bcr_eq_gj_row does not fit these budgets. A row multiplies its operands in
+the cycle in which they leave the kept copies and the store of bcr_eq_gj, and
+its output is shifted in the cycle that writes it back into the store, so
+both of its boundaries lie inside paths of nearly a full period.
 
 Three paths cross a unit without a register, and their ports get the
 figures of a path through a unit. The start of the taps crosses bcr_eq_solve,

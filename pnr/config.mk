@@ -85,9 +85,8 @@ endif
 
 # The rest of bcr_eq_fir takes whole beats from the delay line into
 # registers, and hold repaired to a margin of zero left 3.3 ps short there
-# after routing. The rest of bcr_eq_gj was left 3.3 ps short in the same way,
-# on its result register to o_gj.
-ifneq ($(filter $(UNIT),bcr_eq_fir bcr_eq_gj),)
+# after routing.
+ifeq ($(UNIT),bcr_eq_fir)
 export HOLD_SLACK_MARGIN = 10
 endif
 

@@ -124,15 +124,11 @@ module bcr_eq_gj
     end
   end
 
-  // A0 and the global shift
-  // The shift sh0 is found from the registered correlations in the cycle that registers A0, so
-  // that the load cycle holds only the shift of A0 and the store's write select.
-  a0_t                   a0_r[R_CORRS];
-  a0_t                   a0_in[R_CORRS];
-  logic [A0_MAG_W-1:0]   a0_mag;
-  int                    sh0_value;
-  logic [GJ_SHIFT_W-1:0] sh0_r;
-  gj_m_t                 a0_scaled[R_CORRS];
+  // A0 and its magnitude
+  a0_t              a0_r[R_CORRS];
+  logic [A0_MAG_W-1:0] a0_mag_r;
+  a0_t              a0_in[R_CORRS];
+  logic [A0_MAG_W-1:0] a0_mag;
 
   for (genvar index = 0; index < R_CORRS; index++) begin : g_a0
     if (diag_index(index) != 0) begin : g_diag
@@ -142,25 +138,47 @@ module bcr_eq_gj
     end
   end
 
+  // The diagonal, after its add, joins the magnitude in the next cycle to keep the add and
+  // the OR tree apart.
   always_comb begin
     a0_mag = '0;
     for (int index = 0; index < R_CORRS; index++) begin
-      a0_mag = a0_mag | (a0_in[index][A0_MAG_W-1:0] ^ {A0_MAG_W{a0_in[index][A0_MAG_W]}});
+      if (diag_index(index) == 0) begin
+        a0_mag = a0_mag | (a0_in[index][A0_MAG_W-1:0] ^ {A0_MAG_W{a0_in[index][A0_MAG_W]}});
+      end
     end
   end
-
-  assign sh0_value = (bit_length(a0_mag) > GJ_W - 1) ? bit_length(a0_mag) - (GJ_W - 1) : 0;
 
   always_ff @(posedge i_clk) begin
     if (take_r) begin
-      a0_r  <= a0_in;
-      sh0_r <= GJ_SHIFT_W'(sh0_value);
+      a0_r     <= a0_in;
+      a0_mag_r <= a0_mag;
     end
   end
 
+  // global shift
+  int                    sh0_value;
+  logic [GJ_SHIFT_W-1:0] sh0;
+  logic [GJ_SHIFT_W-1:0] sh0_r;
+  gj_m_t                 a0_scaled[R_CORRS];
+
+  logic [A0_MAG_W-1:0] full_mag;
+
+  always_comb begin
+    full_mag = a0_mag_r;
+    for (int index = 0; index < R_CORRS; index++) begin
+      if (diag_index(index) != 0) begin
+        full_mag = full_mag | (a0_r[index][A0_MAG_W-1:0] ^ {A0_MAG_W{a0_r[index][A0_MAG_W]}});
+      end
+    end
+  end
+
+  assign sh0_value = (bit_length(full_mag) > GJ_W - 1) ? bit_length(full_mag) - (GJ_W - 1) : 0;
+  assign sh0 = GJ_SHIFT_W'(sh0_value);
+
   always_comb begin
     for (int index = 0; index < R_CORRS; index++) begin
-      a0_scaled[index] = gj_m_t'(a0_r[index] >>> sh0_r);
+      a0_scaled[index] = gj_m_t'(a0_r[index] >>> sh0);
     end
   end
 
@@ -210,6 +228,7 @@ module bcr_eq_gj
 
   always_ff @(posedge i_clk) begin
     if (load_r) begin
+      sh0_r <= sh0;
       for (int row = 0; row < DIM; row++) begin
         for (int col = 0; col < DIM; col++) begin
           mat_r[row][col] <= a0_scaled[a0_index(row, col)];
@@ -312,7 +331,7 @@ module bcr_eq_gj
   endproperty
 
   property p_sh0_range;
-    @(posedge i_clk) disable iff (!i_rst_n) take_r |-> sh0_value < (1 << GJ_SHIFT_W);
+    @(posedge i_clk) disable iff (!i_rst_n) load_r |-> sh0_value < (1 << GJ_SHIFT_W);
   endproperty
 
   logic [COPIES-1:0] row_copy_same;

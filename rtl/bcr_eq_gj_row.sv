@@ -95,17 +95,14 @@ module bcr_eq_gj_row
     end
   end
 
-  // difference, row magnitude and leading-sign shift
+  // difference and row magnitude
   // Each bit of the magnitude is the XOR of two neighbouring bits of the difference, not of
   // the bit and the sign. The highest set bit, all that the shift reads, is the same, and the
   // sign bit then drives no wide fan-out behind the adder.
-  // The shifted row leaves the row from a register, and bcr_eq_gj writes it into its store in
-  // the next cycle, so that neither side of the port holds more than wires.
-  prod_t                 diff[DIM+1];
-  logic [DIFF_MAG_W-1:0] mag_or;
-  logic [GJ_SHIFT_W-1:0] row_nb;
-  gj_m_t [DIM:0]         row_next;
-  gj_m_t [DIM:0]         row_r;
+  prod_t              diff_r[DIM+1];
+  logic  [DIFF_MAG_W-1:0]  mag_or_r;
+  prod_t              diff[DIM+1];
+  logic  [DIFF_MAG_W-1:0]  mag_or;
 
   always_comb begin
     mag_or = '0;
@@ -116,21 +113,25 @@ module bcr_eq_gj_row
     end
   end
 
-  assign row_nb = GJ_SHIFT_W'(bit_length(mag_or));
+  always_ff @(posedge i_clk) begin
+    if (i_sub_en) begin
+      for (int l = 0; l <= DIM; l++) begin
+        diff_r[l] <= diff[l];
+      end
+      mag_or_r <= mag_or;
+    end
+  end
+
+  // leading-sign shift to GJ_W bits
+  logic [GJ_SHIFT_W-1:0] row_nb;
+
+  assign row_nb = GJ_SHIFT_W'(bit_length(mag_or_r));
 
   always_comb begin
     for (int l = 0; l <= DIM; l++) begin
-      row_next[l] = gj_m_t'($signed({diff[l], {(GJ_W - 1) {1'b0}}}) >>> row_nb);
+      o_row[l] = gj_m_t'($signed({diff_r[l], {(GJ_W - 1) {1'b0}}}) >>> row_nb);
     end
   end
-
-  always_ff @(posedge i_clk) begin
-    if (i_sub_en) begin
-      row_r <= row_next;
-    end
-  end
-
-  assign o_row = row_r;
 
   // checks
   localparam int WIDE_W = GJ_PROD_W + GJ_W - 1;
@@ -144,8 +145,8 @@ module bcr_eq_gj_row
     for (int l = 0; l <= DIM; l++) begin
       diff_wide = {prod_a[l][GJ_PROD_W-1], prod_a[l]} - {prod_b[l][GJ_PROD_W-1], prod_b[l]};
       diff_fits[l] = (diff_wide[GJ_PROD_W] == diff_wide[GJ_PROD_W-1]);
-      norm_wide = $signed({diff[l], {(GJ_W - 1) {1'b0}}}) >>> row_nb;
-      norm_fits[l] = (norm_wide == WIDE_W'(row_next[l]));
+      norm_wide = $signed({diff_r[l], {(GJ_W - 1) {1'b0}}}) >>> row_nb;
+      norm_fits[l] = (norm_wide == WIDE_W'(o_row[l]));
     end
   end
 
@@ -158,7 +159,7 @@ module bcr_eq_gj_row
   endproperty
 
   property p_shift_range;
-    @(posedge i_clk) disable iff (!i_rst_n) i_sub_en |-> &norm_fits && (int'(row_nb) < GJ_PROD_W);
+    @(posedge i_clk) disable iff (!i_rst_n) i_sub_en |=> &norm_fits && (int'(row_nb) < GJ_PROD_W);
   endproperty
 
   a_col_copies :

@@ -111,10 +111,10 @@ module bcr_eq_taps
 
   assign o_valid = out_valid_r;
 
-  // inputs held for the job; each inverse has a kept copy for every tribble to cut its fan-out
+  // inputs held for the job, taken into registers
   p_set_t                 p_r;
   logic [DIM-1:0]         ok_r;
-  (* keep *) logic [RECIP_W-1:0] q_r[DIM][TRIBS];
+  logic [RECIP_W-1:0]     q_r[DIM];
   logic [ET_W-1:0]        et_r;
   logic [EQ_THR_W-1:0]    thr_r;
 
@@ -125,7 +125,7 @@ module bcr_eq_taps
       et_r  <= i_et;
       thr_r <= i_thr;
       for (int row = 0; row < DIM; row++) begin
-        q_r[row] <= '{default: i_gj.q[row]};
+        q_r[row] <= i_gj.q[row];
       end
     end
   end
@@ -277,7 +277,7 @@ module bcr_eq_taps
     for (int row = 0; row < DIM; row++) begin
       for (int c = 0; c < TRIBS; c++) begin
         for (int part = 0; part < 3; part++) begin
-          sq_r[row][c][part] <= s_chunk(s_r[row][c], part) * sq_t'(signed'({1'b0, q_r[row][c]}));
+          sq_r[row][c][part] <= s_chunk(s_r[row][c], part) * sq_t'(signed'({1'b0, q_r[row]}));
         end
         mid_r[row][c] <= (SQP_W + 1)'(sq_r[row][c][1]) + (SQP_W + 1)'(sq_r[row][c][0] >>> SQ_CHUNK);
         low_bits_r[row][c] <= sq_r[row][c][0][SQ_CHUNK-1:0];
@@ -452,7 +452,6 @@ module bcr_eq_taps
   logic signed [SUM_W:0] acc_wide[DIM][TRIBS];
   logic [DIM-1:0][TRIBS-1:0] acc_fits;
   logic [DIM-1:0] shift_ok;
-  logic q_copies_same;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -472,12 +471,6 @@ module bcr_eq_taps
         acc_fits[row][c] = (acc_wide[row][c][SUM_W] == acc_wide[row][c][SUM_W-1]);
       end
       shift_ok[row] = !i_gj.pivot_ok[row] || ((sw_value[row] >= 1) && (sw_value[row] < TP_W));
-    end
-    q_copies_same = 1'b1;
-    for (int row = 0; row < DIM; row++) begin
-      for (int c = 0; c < TRIBS; c++) begin
-        if (q_r[row][c] != i_gj.q[row]) q_copies_same = 1'b0;
-      end
     end
   end
 
@@ -512,10 +505,6 @@ module bcr_eq_taps
     @(posedge i_clk) disable iff (!i_rst_n) busy_r |-> &shift_ok;
   endproperty
 
-  property p_q_copies;
-    @(posedge i_clk) disable iff (!i_rst_n) busy_r |-> q_copies_same;
-  endproperty
-
   property p_remainder;
     @(posedge i_clk) disable iff (!i_rst_n) div_en && !qual_max_r && !qual_zero_r |-> rem_r < d1;
   endproperty
@@ -536,7 +525,5 @@ module bcr_eq_taps
   assert property (p_shift_range);
   a_remainder :
   assert property (p_remainder);
-  a_q_copies :
-  assert property (p_q_copies);
 
 endmodule
